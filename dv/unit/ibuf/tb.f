@@ -1,0 +1,4 @@
+rtl/yws_pkg.sv
+rtl/yws_ibuf.sv
+rtl/chk/yws_ibuf_chk.sv
+dv/unit/ibuf/tb_ibuf.sv

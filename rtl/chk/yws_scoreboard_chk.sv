@@ -1,0 +1,161 @@
+// ============================================================================
+// yws_scoreboard_chk.sv : scoreboard assertions
+// ============================================================================
+
+module yws_scoreboard_chk
+  import yws_pkg::*;
+#(
+    parameter  int NUM_SCHED = 1,
+    parameter  int NUM_BANKS = 4,
+    localparam int LW        = NUM_WARPS / NUM_SCHED,
+    localparam int FLAGS_W   = NUM_SRC + 1,
+    localparam int REGS_W    = REG_W * (NUM_SRC + 1)
+) (
+    input logic                                                          clk,
+    // Assertions are disabled by the same asynchronous reset as the unit
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                                                          sch_sb_issue_valid_i,
+    input warp_t                                                         sch_sb_issue_warp_i,
+    input logic                                                          sch_sb_issue_slot_i,
+    input logic                                                          sch_sb_issue_alloc_i,
+    input reg_t                                                          sch_sb_issue_dst_i,
+    input tag_t                                                          sch_sb_issue_tag_i,
+    input logic        [       LW-1:0]                                   sb_sch_free_valid_i,
+    input tag_t        [       LW-1:0]                                   sb_sch_free_tag_i,
+    input logic        [NUM_BANKS-1:0]                                   wb_sb_release_valid_w,
+    input release_t    [NUM_BANKS-1:0]                                   wb_sb_release_w,
+    input logic        [       LW-1:0][PWT_ENTRIES-1:0]                  entry_valid_q,
+    input lane_count_t [       LW-1:0][PWT_ENTRIES-1:0]                  entry_lanes_q,
+    input logic        [       LW-1:0][      SLOTS-1:0][PWT_ENTRIES-1:0] dep_q,
+    input logic        [       LW-1:0][      SLOTS-1:0][    FLAGS_W-1:0] flags_q,
+    input logic        [       LW-1:0][      SLOTS-1:0][     REGS_W-1:0] regs_q
+);
+
+  // ==========================================================================
+  // Derived terms
+  // ==========================================================================
+
+  localparam int INDEX_W = $clog2(LW);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  index_t issue_index_i;
+  logic   dep_orphan_x;
+  logic   alloc_dst_valid_i;
+  reg_t   alloc_dst_i;
+
+  always_comb begin
+    dep_orphan_x = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        dep_orphan_x |= |(dep_q[w][s] & ~entry_valid_q[w]);
+      end
+    end
+  end
+
+  assign issue_index_i     = index_t'(sch_sb_issue_warp_i);
+
+  // Stored destination of the issuing slot
+  assign alloc_dst_valid_i = flags_q[issue_index_i][sch_sb_issue_slot_i][FLAGS_W-1];
+  assign alloc_dst_i       = regs_q[issue_index_i][sch_sb_issue_slot_i][REGS_W-1-:REG_W];
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_sb_issue_valid_i && sch_sb_issue_alloc_i |->
+      !entry_valid_q[issue_index_i][sch_sb_issue_tag_i])
+  else $error("alloc into valid entry %0d of warp %0d", sch_sb_issue_tag_i, sch_sb_issue_warp_i);
+
+  a_alloc_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_sb_issue_valid_i && sch_sb_issue_alloc_i |->
+      sb_sch_free_valid_i[issue_index_i] &&
+      sch_sb_issue_tag_i == sb_sch_free_tag_i[issue_index_i])
+  else $error("alloc tag %0d is not the lowest free entry", sch_sb_issue_tag_i);
+
+  // The hand-over to the other slot is precomputed from the stored fields
+  a_alloc_dst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_sb_issue_valid_i && sch_sb_issue_alloc_i |->
+      alloc_dst_valid_i && alloc_dst_i == sch_sb_issue_dst_i)
+  else $error("alloc dst %0d differs from the filled slot", sch_sb_issue_dst_i);
+
+  a_issue_warp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_sb_issue_valid_i |-> int'(sch_sb_issue_warp_i) < LW)
+  else $error("issue names warp %0d", sch_sb_issue_warp_i);
+
+  // ==========================================================================
+  // Release
+  // ==========================================================================
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    index_t release_index_w;
+
+    assign release_index_w = index_t'(wb_sb_release_w[b].warp);
+
+    a_release_warp_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid_w[b] |-> int'(wb_sb_release_w[b].warp) < LW &&
+        int'(wb_sb_release_w[b].tag) < PWT_ENTRIES)
+    else
+      $error(
+          "release on bank %0d names warp %0d entry %0d",
+          b,
+          wb_sb_release_w[b].warp,
+          wb_sb_release_w[b].tag
+      );
+
+    a_release_valid_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid_w[b] |->
+        entry_valid_q[release_index_w][wb_sb_release_w[b].tag])
+    else
+      $error(
+          "release on bank %0d names free entry %0d of warp %0d",
+          b,
+          wb_sb_release_w[b].tag,
+          wb_sb_release_w[b].warp
+      );
+
+    a_release_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid_w[b] |->
+        wb_sb_release_w[b].count <= entry_lanes_q[release_index_w][wb_sb_release_w[b].tag])
+    else
+      $error(
+          "release on bank %0d underflows entry %0d of warp %0d",
+          b,
+          wb_sb_release_w[b].tag,
+          wb_sb_release_w[b].warp
+      );
+
+    for (genvar c = b + 1; c < NUM_BANKS; c++) begin : g_other
+      a_release_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wb_sb_release_valid_w[b] && wb_sb_release_valid_w[c] |->
+          wb_sb_release_w[b].warp != wb_sb_release_w[c].warp ||
+          wb_sb_release_w[b].tag != wb_sb_release_w[c].tag)
+      else $error("banks %0d and %0d release one entry", b, c);
+    end
+  end
+
+  // ==========================================================================
+  // Masks
+  // ==========================================================================
+
+  a_dep_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !dep_orphan_x)
+  else $error("dependency mask names a free entry");
+
+endmodule
+
+bind yws_scoreboard yws_scoreboard_chk #(
+    .NUM_SCHED(NUM_SCHED),
+    .NUM_BANKS(NUM_BANKS)
+) u_chk (.*);
