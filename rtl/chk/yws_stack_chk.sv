@@ -1,0 +1,194 @@
+// ============================================================================
+// yws_stack_chk.sv : reconvergence stack protocol and invariant checks
+// ============================================================================
+
+module yws_stack_chk
+  import yws_pkg::*;
+#(
+    parameter  int NUM_SCHED = 1,
+    localparam int LW        = NUM_WARPS / NUM_SCHED
+) (
+    input logic clk,
+    // Assertions are disabled by the same asynchronous reset as the unit
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                 sch_rs_event_valid_i,
+    input logic                 rs_sch_event_ready_i,
+    input ctrl_event_t          sch_rs_event_i,
+    input logic                 oc_rs_branch_valid_d,
+    input logic                 rs_oc_branch_ready_d,
+    input branch_t              oc_rs_branch_d,
+    input logic        [LW-1:0] sch_rs_pop_request_i,
+    input logic                 rs_sch_pop_grant_valid_i,
+    input warp_t                rs_sch_pop_grant_warp_i,
+    input logic                 rs_sch_done_valid_x,
+    input warp_t                rs_sch_done_warp_x,
+    input logic                 rs_ib_redirect_valid_x,
+    input warp_t                rs_ib_redirect_warp_x,
+    input logic                 rs_wc_finish_valid_x,
+    // The finish pc is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fault_t               rs_wc_finish_x,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Internal
+    input logic [     LW-1:0][DEPTH_W-1:0] ctx_depth_q,
+    input logic                            engine_idle,
+    input logic                            take_any,
+    input logic                            decide_pop,
+    input logic [DEPTH_W-1:0]              cur_depth
+);
+
+  // ==========================================================================
+  // Events outstanding per warp
+  // ==========================================================================
+
+  logic          branch_fire;
+  logic          event_fire;
+  logic [LW-1:0] start_hit;
+  logic [LW-1:0] end_hit;
+  logic [LW-1:0] grant_hit;
+  logic [LW-1:0] done_hit;
+  logic [LW-1:0] finish_hit;
+  logic [LW-1:0] redirect_hit;
+  logic [LW-1:0] outstanding_q;
+  logic          depth_over;
+
+  assign branch_fire = oc_rs_branch_valid_d && rs_oc_branch_ready_d;
+  assign event_fire  = sch_rs_event_valid_i && rs_sch_event_ready_i;
+
+  always_comb begin
+    start_hit    = '0;
+    end_hit      = '0;
+    grant_hit    = '0;
+    done_hit     = '0;
+    finish_hit   = '0;
+    redirect_hit = '0;
+    depth_over   = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      grant_hit[w] = rs_sch_pop_grant_valid_i && (int'(rs_sch_pop_grant_warp_i) == w);
+      done_hit[w] = rs_sch_done_valid_x && (int'(rs_sch_done_warp_x) == w);
+      finish_hit[w] = rs_wc_finish_valid_x && (int'(rs_wc_finish_x.warp) == w);
+      redirect_hit[w] = rs_ib_redirect_valid_x && (int'(rs_ib_redirect_warp_x) == w);
+      start_hit[w]    = (branch_fire && (int'(oc_rs_branch_d.warp) == w)) ||
+                        (event_fire && (int'(sch_rs_event_i.warp) == w)) ||
+                        grant_hit[w];
+      end_hit[w] = done_hit[w] || finish_hit[w];
+      depth_over = depth_over || (int'(ctx_depth_q[w]) > STACK_DEPTH);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= (outstanding_q | start_hit) & ~end_hit;
+    end
+  end
+
+  // ==========================================================================
+  // Input handshakes
+  // ==========================================================================
+
+  a_branch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oc_rs_branch_valid_d && !rs_oc_branch_ready_d
+    |=> oc_rs_branch_valid_d && $stable(
+      oc_rs_branch_d
+  ))
+  else $error("yws_stack: branch dropped or changed while not ready");
+
+  a_event_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_rs_event_valid_i && !rs_sch_event_ready_i
+    |=> sch_rs_event_valid_i && $stable(
+      sch_rs_event_i
+  ))
+  else $error("yws_stack: issue event dropped or changed while not ready");
+
+  a_taken_subset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oc_rs_branch_valid_d |-> ((oc_rs_branch_d.taken & ~oc_rs_branch_d.active) == '0))
+  else
+    $error(
+        "yws_stack: taken mask %h outside active mask %h",
+        oc_rs_branch_d.taken,
+        oc_rs_branch_d.active
+    );
+
+  a_one_event_per_warp :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_hit & outstanding_q) == '0)
+  else $error("yws_stack: second event for a warp with one outstanding");
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_sch_pop_grant_valid_i |-> ((grant_hit & sch_rs_pop_request_i) != '0))
+  else $error("yws_stack: pop grant to warp %0d without request", rs_sch_pop_grant_warp_i);
+
+  // ==========================================================================
+  // Engine
+  // ==========================================================================
+
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) take_any |-> engine_idle)
+  else $error("yws_stack: event taken while another is in progress");
+
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {branch_fire, rs_sch_pop_grant_valid_i}
+  ))
+  else $error("yws_stack: branch and pop taken in one cycle");
+
+  a_end_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rs_sch_done_valid_x || rs_wc_finish_valid_x) |-> !engine_idle)
+  else $error("yws_stack: done or finish with no event in progress");
+
+  a_done_xor_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rs_sch_done_valid_x && rs_wc_finish_valid_x))
+  else $error("yws_stack: done and finish in one cycle");
+
+  a_done_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_sch_done_valid_x |-> ((done_hit & outstanding_q) != '0))
+  else $error("yws_stack: done for warp %0d with no event", rs_sch_done_warp_x);
+
+  a_finish_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_wc_finish_valid_x |-> ((finish_hit & outstanding_q) != '0))
+  else $error("yws_stack: finish for warp %0d with no event", rs_wc_finish_x.warp);
+
+  a_redirect_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_ib_redirect_valid_x |-> ((redirect_hit & outstanding_q) != '0) && !engine_idle)
+  else $error("yws_stack: redirect for warp %0d with no event", rs_ib_redirect_warp_x);
+
+  a_finish_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_wc_finish_valid_x
+    |-> rs_wc_finish_x.status inside {STATUS_EXIT, STATUS_STACK_OVERFLOW})
+  else $error("yws_stack: finish with status %0d", rs_wc_finish_x.status);
+
+  a_redirect_no_finish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rs_ib_redirect_valid_x && rs_wc_finish_valid_x))
+  else $error("yws_stack: redirect with finish");
+
+  // ==========================================================================
+  // Stack invariants
+  // ==========================================================================
+
+  a_depth_max :
+  assert property (@(posedge clk) disable iff (!rst_n) !depth_over)
+  else $error("yws_stack: depth above %0d", STACK_DEPTH);
+
+  a_pop_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_pop |-> (cur_depth != '0))
+  else $error("yws_stack: pop at depth 0");
+
+endmodule
+
+bind yws_stack yws_stack_chk #(.NUM_SCHED(NUM_SCHED)) u_chk (.*);
