@@ -1,0 +1,4 @@
+rtl/yws_pkg.sv
+rtl/yws_warp_ctrl.sv
+rtl/chk/yws_warp_ctrl_chk.sv
+dv/unit/warp_ctrl/tb_warp_ctrl.sv

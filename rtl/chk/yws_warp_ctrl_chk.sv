@@ -1,0 +1,172 @@
+// ============================================================================
+// yws_warp_ctrl_chk.sv : warp table, barrier and retire assertions
+// ============================================================================
+
+module yws_warp_ctrl_chk
+  import yws_pkg::*;
+(
+    input logic clk,
+    // Reset is read by disable iff as well as by the async flops of the unit
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Unit ports
+    input logic    cta_ws_launch_valid_x,
+    input logic    ws_cta_launch_ready_x,
+    input launch_t cta_ws_launch_x,
+    input logic    ws_cta_retire_valid_x,
+    input logic    cta_ws_retire_ready_x,
+    input retire_t ws_cta_retire_x,
+
+    // Internal state
+    input logic                  launch_fire_x,
+    input logic  [NUM_WARPS-1:0] warp_free_x,
+    input logic  [NUM_WARPS-1:0] warp_active_x,
+    input logic  [NUM_WARPS-1:0] warp_barrier_x,
+    input logic  [NUM_WARPS-1:0] warp_drain_x,
+    input logic  [NUM_WARPS-1:0] warp_report_x,
+    input logic  [NUM_WARPS-1:0] bar_hit_x,
+    input logic  [NUM_WARPS-1:0] end_hit_x,
+    input warp_t                 cta_warps_q   [CTA_SLOTS],
+    input warp_t                 cta_arrivals_q[CTA_SLOTS],
+    input warp_t                 cta_finished_q[CTA_SLOTS],
+    input warp_t                 cta_retired_q [CTA_SLOTS]
+);
+
+  // ==========================================================================
+  // Launch and retire handshakes
+  // ==========================================================================
+
+  logic [NUM_WARPS-1:0] launch_onehot_x;
+  logic [NUM_WARPS-1:0] retire_onehot_x;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      launch_onehot_x[w] = int'(cta_ws_launch_x.warp) == w;
+      retire_onehot_x[w] = int'(ws_cta_retire_x.warp) == w;
+    end
+  end
+
+  a_launch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cta_ws_launch_valid_x && !ws_cta_launch_ready_x |=>
+      cta_ws_launch_valid_x && $stable(
+      cta_ws_launch_x
+  ))
+  else $error("warp_ctrl: launch request dropped or changed before ready");
+
+  a_launch_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cta_ws_launch_valid_x |-> int'(cta_ws_launch_x.warp) < NUM_WARPS)
+  else $error("warp_ctrl: launch names a warp out of range");
+
+  a_launch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_fire_x |-> (launch_onehot_x & ~warp_free_x) == '0)
+  else $error("warp_ctrl: launch into a warp that is not FREE");
+
+  a_retire_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_cta_retire_valid_x && !cta_ws_retire_ready_x |=>
+      ws_cta_retire_valid_x && $stable(
+      ws_cta_retire_x
+  ))
+  else $error("warp_ctrl: retire offer dropped or changed before ready");
+
+  a_retire_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ws_cta_retire_valid_x |-> (retire_onehot_x & warp_report_x) != '0)
+  else $error("warp_ctrl: retire offered for a warp not in REPORT");
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  a_end_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (end_hit_x & ~warp_active_x) == '0)
+  else $error("warp_ctrl: finish or fault for a warp that is not ACTIVE");
+
+  a_bar_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (bar_hit_x & ~warp_active_x) == '0)
+  else $error("warp_ctrl: barrier arrival from a warp that is not ACTIVE");
+
+  a_bar_end_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (bar_hit_x & end_hit_x) == '0)
+  else $error("warp_ctrl: barrier arrival and warp end in one cycle");
+
+  // ==========================================================================
+  // Warp states
+  // ==========================================================================
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_warp
+    a_state_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+        {warp_free_x[w], warp_active_x[w], warp_barrier_x[w], warp_drain_x[w], warp_report_x[w]}
+    ))
+    else $error("warp_ctrl: warp %0d has no legal state", w);
+
+    a_enter_active :
+    assert property (@(posedge clk) disable iff (!rst_n) warp_active_x[w] && !$past(
+        warp_active_x[w]
+    ) |-> $past(
+        warp_free_x[w] || warp_barrier_x[w]
+    ))
+    else $error("warp_ctrl: warp %0d entered ACTIVE on an illegal edge", w);
+
+    a_enter_barrier :
+    assert property (@(posedge clk) disable iff (!rst_n) warp_barrier_x[w] && !$past(
+        warp_barrier_x[w]
+    ) |-> $past(
+        warp_active_x[w]
+    ))
+    else $error("warp_ctrl: warp %0d entered BARRIER on an illegal edge", w);
+
+    a_enter_drain :
+    assert property (@(posedge clk) disable iff (!rst_n) warp_drain_x[w] && !$past(
+        warp_drain_x[w]
+    ) |-> $past(
+        warp_active_x[w]
+    ))
+    else $error("warp_ctrl: warp %0d entered DRAIN on an illegal edge", w);
+
+    a_enter_report :
+    assert property (@(posedge clk) disable iff (!rst_n) warp_report_x[w] && !$past(
+        warp_report_x[w]
+    ) |-> $past(
+        warp_drain_x[w]
+    ))
+    else $error("warp_ctrl: warp %0d entered REPORT on an illegal edge", w);
+
+    a_enter_free :
+    assert property (@(posedge clk) disable iff (!rst_n) warp_free_x[w] && !$past(
+        warp_free_x[w]
+    ) |-> $past(
+        warp_report_x[w]
+    ))
+    else $error("warp_ctrl: warp %0d entered FREE on an illegal edge", w);
+  end
+
+  // ==========================================================================
+  // CTA counts
+  // ==========================================================================
+
+  for (genvar c = 0; c < CTA_SLOTS; c++) begin : g_cta
+    a_arrivals_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) cta_arrivals_q[c] <= cta_warps_q[c])
+    else $error("warp_ctrl: CTA slot %0d arrivals exceed its warp count", c);
+
+    a_barrier_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (WARP_W + 1)'(cta_arrivals_q[c]) + (WARP_W + 1)'(cta_finished_q[c]) <=
+        (WARP_W + 1)'(cta_warps_q[c]))
+    else $error("warp_ctrl: CTA slot %0d arrivals plus finished exceed its warp count", c);
+
+    a_retired_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) cta_retired_q[c] <= cta_finished_q[c])
+    else $error("warp_ctrl: CTA slot %0d retired more warps than finished", c);
+  end
+
+endmodule
+
+bind yws_warp_ctrl yws_warp_ctrl_chk u_chk (.*);

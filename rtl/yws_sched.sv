@@ -1,0 +1,351 @@
+// ============================================================================
+// yws_sched.sv : greedy-then-oldest warp scheduler and issue
+// ============================================================================
+
+module yws_sched
+  import yws_pkg::*;
+#(
+    parameter  int NUM_SCHED = 1,
+    localparam int LW        = NUM_WARPS / NUM_SCHED
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Warp control
+    input logic           wc_sch_launch_valid_x,
+    input warp_t          wc_sch_launch_warp_x,
+    input logic  [LW-1:0] wc_sch_active_x,
+
+    // Head slots
+    input logic        [LW-1:0] ib_sch_head_valid_i,
+    input logic        [LW-1:0] ib_sch_head_slot_i,
+    input pc_t         [LW-1:0] ib_sch_head_pc_i,
+    input uop_t        [LW-1:0] ib_sch_head_uop_i,
+    input slot_fault_e [LW-1:0] ib_sch_head_fault_i,
+
+    // Scoreboard
+    input logic [LW-1:0][SLOTS-1:0] sb_sch_dep_clear_i,
+    input logic [LW-1:0]            sb_sch_free_valid_i,
+    input tag_t [LW-1:0]            sb_sch_free_tag_i,
+
+    // Stack
+    input  mask_t       [LW-1:0] rs_sch_mask_i,
+    input  pc_t         [LW-1:0] rs_sch_rpc_i,
+    output logic        [LW-1:0] sch_rs_pop_request_i,
+    input  logic                 rs_sch_pop_grant_valid_i,
+    input  warp_t                rs_sch_pop_grant_warp_i,
+    input  logic                 rs_sch_done_valid_x,
+    input  warp_t                rs_sch_done_warp_x,
+    output logic                 sch_rs_event_valid_i,
+    input  logic                 rs_sch_event_ready_i,
+    output ctrl_event_t          sch_rs_event_i,
+
+    // Collector
+    input  logic            oc_sch_cu_available_i,
+    input  logic   [LW-1:0] oc_sch_cu_held_i,
+    output logic            sch_oc_alloc_valid_i,
+    output issue_t          sch_oc_alloc_i,
+
+    // Instruction buffer
+    output logic  sch_ib_pop_valid_i,
+    output warp_t sch_ib_pop_warp_i,
+
+    // Scoreboard issue
+    output logic        sch_sb_issue_valid_i,
+    output warp_t       sch_sb_issue_warp_i,
+    output logic        sch_sb_issue_slot_i,
+    output logic        sch_sb_issue_alloc_i,
+    output reg_t        sch_sb_issue_dst_i,
+    output tag_t        sch_sb_issue_tag_i,
+    output lane_count_t sch_sb_issue_count_i,
+
+    // Barrier arrival and head faults
+    output logic   sch_wc_bar_valid_i,
+    output warp_t  sch_wc_bar_warp_i,
+    output logic   sch_wc_fault_valid_x,
+    output fault_t sch_wc_fault_x,
+
+    // Counters
+    output logic sch_cr_issue_i
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  logic        [LW-1:0] ctrl_pending_q;
+  logic        [LW-1:0] greedy_q;
+
+  logic        [LW-1:0] head_needs_cu_i;
+  logic        [LW-1:0] head_needs_event_i;
+  logic        [LW-1:0] head_is_bar_i;
+  logic        [LW-1:0] head_is_nop_i;
+  logic        [LW-1:0] head_is_exit_i;
+  logic        [LW-1:0] head_sets_pending_i;
+  logic        [LW-1:0] head_at_rpc_i;
+  logic        [LW-1:0] head_live_i;
+  logic        [LW-1:0] head_fault_act_i;
+  logic        [LW-1:0] head_resource_i;
+  logic        [LW-1:0] head_operands_i;
+  logic        [LW-1:0] ready_i;
+
+  logic        [LW-1:0] launch_onehot_x;
+  logic        [LW-1:0] oldest_grant_i;
+  logic        [LW-1:0] greedy_ready_i;
+  logic                 greedy_hit_i;
+  logic        [LW-1:0] issue_select_i;
+  logic                 issue_valid_i;
+
+  warp_t                issue_warp_i;
+  logic                 issue_slot_i;
+  pc_t                  issue_pc_i;
+  uop_t                 issue_uop_i;
+  mask_t                issue_mask_i;
+  tag_t                 issue_tag_i;
+  logic                 issue_needs_cu_i;
+  logic                 issue_needs_event_i;
+  logic                 issue_is_bar_i;
+  logic                 issue_is_exit_i;
+
+  logic        [LW-1:0] fault_select_x;
+  warp_t                fault_warp_x;
+  pc_t                  fault_pc_x;
+  slot_fault_e          fault_cause_x;
+
+  // ==========================================================================
+  // Head decode
+  // ==========================================================================
+
+  for (genvar w = 0; w < LW; w++) begin : g_head
+    logic is_ctrl;
+    logic is_bra;
+    logic is_exit;
+    logic dep_clear;
+
+    assign is_ctrl = ib_sch_head_uop_i[w].unit == UNIT_CTRL;
+    assign is_bra = is_ctrl && ib_sch_head_uop_i[w].opcode == CTRL_BRA;
+    assign is_exit = is_ctrl && ib_sch_head_uop_i[w].opcode == CTRL_EXIT;
+    assign dep_clear = sb_sch_dep_clear_i[w][ib_sch_head_slot_i[w]];
+
+    // Instruction kind
+    assign head_needs_cu_i[w] = !is_ctrl || (is_bra && ib_sch_head_uop_i[w].src_valid[0]);
+    assign head_needs_event_i[w] = (is_bra && !ib_sch_head_uop_i[w].src_valid[0]) || is_exit;
+    assign head_is_bar_i[w] = is_ctrl && ib_sch_head_uop_i[w].opcode == CTRL_BAR;
+    assign head_is_nop_i[w] = is_ctrl && ib_sch_head_uop_i[w].opcode == CTRL_NOP;
+    assign head_is_exit_i[w] = is_exit;
+    assign head_sets_pending_i[w] = is_bra || is_exit;
+
+    // Reconvergence and eligibility
+    assign head_at_rpc_i[w] = ib_sch_head_valid_i[w] && ib_sch_head_pc_i[w] == rs_sch_rpc_i[w];
+    assign head_live_i[w] = wc_sch_active_x[w] && ib_sch_head_valid_i[w] && !ctrl_pending_q[w];
+
+    assign sch_rs_pop_request_i[w] = head_live_i[w] && head_at_rpc_i[w];
+
+    assign head_fault_act_i[w] = head_live_i[w] &&
+                                 !head_at_rpc_i[w] &&
+                                 ib_sch_head_fault_i[w] != SLOT_OK;
+
+    // Ready terms
+    assign head_operands_i[w] = dep_clear &&
+                                (!ib_sch_head_uop_i[w].dst_valid || sb_sch_free_valid_i[w]);
+
+    assign head_resource_i[w] = (head_needs_cu_i[w] && oc_sch_cu_available_i) ||
+                                (head_needs_event_i[w] && rs_sch_event_ready_i) ||
+                                (head_is_bar_i[w] && !oc_sch_cu_held_i[w]) ||
+                                head_is_nop_i[w];
+
+    assign ready_i[w] = head_live_i[w] &&
+                        !head_at_rpc_i[w] &&
+                        ib_sch_head_fault_i[w] == SLOT_OK &&
+                        head_operands_i[w] &&
+                        head_resource_i[w];
+  end
+
+  // ==========================================================================
+  // Greedy-then-oldest selection
+  // ==========================================================================
+
+  always_comb begin
+    launch_onehot_x = '0;
+    for (int w = 0; w < LW; w++) begin
+      launch_onehot_x[w] = wc_sch_launch_valid_x && int'(wc_sch_launch_warp_x) == w;
+    end
+  end
+
+  // Launch order
+  yws_age_matrix #(
+      .N(LW)
+  ) u_age (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .age_alloc_x  (launch_onehot_x),
+      .age_request_x(ready_i),
+      .age_grant_x  (oldest_grant_i),
+      // Only the oldest-request grant is used here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .age_older_x  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign greedy_ready_i = greedy_q & ready_i;
+  assign greedy_hit_i   = |greedy_ready_i;
+  assign issue_select_i = greedy_hit_i ? greedy_ready_i : oldest_grant_i;
+  assign issue_valid_i  = |ready_i;
+
+  // ==========================================================================
+  // Issue payload
+  // ==========================================================================
+
+  always_comb begin
+    issue_warp_i        = '0;
+    issue_slot_i        = 1'b0;
+    issue_pc_i          = '0;
+    issue_uop_i         = '0;
+    issue_mask_i        = '0;
+    issue_tag_i         = '0;
+    issue_needs_cu_i    = 1'b0;
+    issue_needs_event_i = 1'b0;
+    issue_is_bar_i      = 1'b0;
+    issue_is_exit_i     = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      if (issue_select_i[w]) begin
+        issue_warp_i        = issue_warp_i | warp_t'(w);
+        issue_slot_i        = issue_slot_i | ib_sch_head_slot_i[w];
+        issue_pc_i          = issue_pc_i | ib_sch_head_pc_i[w];
+        issue_uop_i         = issue_uop_i | ib_sch_head_uop_i[w];
+        issue_mask_i        = issue_mask_i | rs_sch_mask_i[w];
+        issue_tag_i         = issue_tag_i | sb_sch_free_tag_i[w];
+        issue_needs_cu_i    = issue_needs_cu_i | head_needs_cu_i[w];
+        issue_needs_event_i = issue_needs_event_i | head_needs_event_i[w];
+        issue_is_bar_i      = issue_is_bar_i | head_is_bar_i[w];
+        issue_is_exit_i     = issue_is_exit_i | head_is_exit_i[w];
+      end
+    end
+  end
+
+  // Instruction buffer pop
+  assign sch_ib_pop_valid_i = issue_valid_i;
+  assign sch_ib_pop_warp_i = issue_warp_i;
+
+  // Scoreboard entry
+  assign sch_sb_issue_valid_i = issue_valid_i;
+  assign sch_sb_issue_warp_i = issue_warp_i;
+  assign sch_sb_issue_slot_i = issue_slot_i;
+  assign sch_sb_issue_alloc_i = issue_valid_i && issue_uop_i.dst_valid;
+  assign sch_sb_issue_dst_i = issue_uop_i.dst;
+  assign sch_sb_issue_tag_i = issue_tag_i;
+  assign sch_sb_issue_count_i = popcount(issue_mask_i);
+
+  // Collector unit
+  assign sch_oc_alloc_valid_i = issue_valid_i && issue_needs_cu_i;
+
+  always_comb begin
+    sch_oc_alloc_i      = '0;
+    sch_oc_alloc_i.warp = issue_warp_i;
+    sch_oc_alloc_i.pc   = issue_pc_i;
+    sch_oc_alloc_i.uop  = issue_uop_i;
+    sch_oc_alloc_i.mask = issue_mask_i;
+    sch_oc_alloc_i.tag  = issue_tag_i;
+  end
+
+  // Stack event
+  assign sch_rs_event_valid_i = issue_valid_i && issue_needs_event_i;
+
+  always_comb begin
+    sch_rs_event_i         = '0;
+    sch_rs_event_i.warp    = issue_warp_i;
+    sch_rs_event_i.is_exit = issue_is_exit_i;
+    sch_rs_event_i.pc      = issue_pc_i;
+    sch_rs_event_i.target  = issue_uop_i.imm;
+  end
+
+  // Barrier arrival
+  assign sch_wc_bar_valid_i = issue_valid_i && issue_is_bar_i;
+  assign sch_wc_bar_warp_i = issue_warp_i;
+
+  assign sch_cr_issue_i = issue_valid_i;
+
+  // ==========================================================================
+  // Head fault action
+  // ==========================================================================
+
+  // Lowest faulting warp
+  always_comb begin
+    logic found;
+    found          = 1'b0;
+    fault_select_x = '0;
+    for (int w = 0; w < LW; w++) begin
+      fault_select_x[w] = head_fault_act_i[w] && !found;
+      found             = found || head_fault_act_i[w];
+    end
+  end
+
+  always_comb begin
+    fault_warp_x  = '0;
+    fault_pc_x    = '0;
+    fault_cause_x = SLOT_OK;
+    for (int w = 0; w < LW; w++) begin
+      if (fault_select_x[w]) begin
+        fault_warp_x  = warp_t'(w);
+        fault_pc_x    = ib_sch_head_pc_i[w];
+        fault_cause_x = ib_sch_head_fault_i[w];
+      end
+    end
+  end
+
+  assign sch_wc_fault_valid_x = |head_fault_act_i;
+
+  always_comb begin
+    sch_wc_fault_x      = '0;
+    sch_wc_fault_x.warp = fault_warp_x;
+    sch_wc_fault_x.pc   = fault_pc_x;
+    if (fault_cause_x == SLOT_BAD_OP) begin
+      sch_wc_fault_x.status = STATUS_BAD_OPCODE;
+    end else begin
+      sch_wc_fault_x.status = STATUS_REG_RANGE;
+    end
+  end
+
+  // ==========================================================================
+  // Per-warp state
+  // ==========================================================================
+
+  // Greedy warp
+  logic greedy_en;
+
+  assign greedy_en = issue_valid_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      greedy_q <= '0;
+    end else if (greedy_en) begin
+      greedy_q <= issue_select_i;
+    end
+  end
+
+  // Control pending
+  // Launch clears first, then done. A pop grant and its done may land in the
+  // same cycle, and the bit must then end up clear.
+  for (genvar w = 0; w < LW; w++) begin : g_pending
+    logic pending_set;
+    logic pending_clear;
+    logic pending_en;
+    logic pending_d;
+
+    assign pending_set   = (issue_select_i[w] && head_sets_pending_i[w]) ||
+                           (rs_sch_pop_grant_valid_i &&
+                            int'(rs_sch_pop_grant_warp_i) == w);
+    assign pending_clear = rs_sch_done_valid_x && int'(rs_sch_done_warp_x) == w;
+    assign pending_en = pending_set || pending_clear || launch_onehot_x[w];
+    assign pending_d = pending_set && !pending_clear && !launch_onehot_x[w];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctrl_pending_q[w] <= 1'b0;
+      end else if (pending_en) begin
+        ctrl_pending_q[w] <= pending_d;
+      end
+    end
+  end
+
+endmodule
