@@ -1,0 +1,240 @@
+// ============================================================================
+// yws_collector_chk.sv : collector handshake and invariant assertions
+// ============================================================================
+
+module yws_collector_chk
+  import yws_pkg::*;
+#(
+    parameter  int NUM_SCHED    = 1,
+    parameter  int NUM_BANKS    = 4,
+    parameter  int NUM_CU       = 8,
+    localparam int FIFO_COUNT_W = $clog2(NUM_CU) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic    [NUM_SCHED-1:0] sch_oc_alloc_valid_i,
+    input logic    [NUM_SCHED-1:0] oc_sch_cu_available_i,
+    input logic    [NUM_BANKS-1:0] wb_oc_urgent_c1,
+    input logic    [NUM_BANKS-1:0] oc_wb_read_grant_c1,
+    input logic    [NUM_SCHED-1:0] ws_alu_valid_d,
+    input logic    [NUM_SCHED-1:0] ws_sfu_valid_d,
+    input logic    [NUM_SCHED-1:0] ws_ldst_valid_d,
+    input logic    [NUM_SCHED-1:0] ldst_ws_accept_valid_d,
+    input logic    [NUM_SCHED-1:0] ws_ldst_accept_ready_d,
+    input logic    [NUM_SCHED-1:0] oc_rs_branch_valid_d,
+    input logic    [NUM_SCHED-1:0] rs_oc_branch_ready_d,
+    input branch_t [NUM_SCHED-1:0] oc_rs_branch_d,
+
+    // Unit state
+    input logic  [NUM_CU-1:0]                unit_valid_x,
+    input warp_t [NUM_CU-1:0]                unit_warp_x,
+    input logic  [NUM_CU-1:0][NUM_SCHED-1:0] unit_port_x,
+    input logic  [NUM_CU-1:0]                unit_ready_x,
+    input logic  [NUM_CU-1:0]                unit_wait_x,
+    input logic  [NUM_CU-1:0]                unit_free_x,
+    input logic  [NUM_CU-1:0][   NUM_CU-1:0] age_older_x,
+    input logic  [NUM_CU-1:0][  NUM_SRC-1:0] unit_pending_c1,
+    input logic  [NUM_CU-1:0][  NUM_SRC-1:0] arb_grant_c1,
+
+    // Allocation, dispatch and accept
+    input logic [NUM_SCHED-1:0][      NUM_CU-1:0]               alloc_unit_x,
+    input logic [NUM_SCHED-1:0][      NUM_CU-1:0]               move_unit_x,
+    input logic [NUM_SCHED-1:0][   NUM_PIPES-1:0]               move_pipe_x,
+    input logic [NUM_SCHED-1:0][      NUM_CU-1:0]               accept_unit_x,
+    input logic [NUM_SCHED-1:0]                                 accept_none_x,
+    input logic [NUM_SCHED-1:0][   NUM_PIPES-1:0][CREDIT_W-1:0] credit_count_x,
+    input logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0]               accept_count_x
+);
+
+  // ==========================================================================
+  // Derived state
+  // ==========================================================================
+
+  localparam logic [FIFO_COUNT_W-1:0] HELD_CAP = FIFO_COUNT_W'(unsigned'(MAX_CU_PER_SCHED_DUAL));
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_COUNT_W'(unsigned'(NUM_CU));
+
+  logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0] waiting_x;
+  logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0] held_x;
+  logic [   NUM_CU-1:0]                   older_same_warp_x;
+  logic [NUM_SCHED-1:0][      NUM_CU-1:0] port_unit_x;
+
+  always_comb begin
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      waiting_x[p] = '0;
+      held_x[p]    = '0;
+      for (int u = 0; u < NUM_CU; u++) begin
+        waiting_x[p] = waiting_x[p] + FIFO_COUNT_W'(unit_wait_x[u] & unit_port_x[u][p]);
+        held_x[p]    = held_x[p] + FIFO_COUNT_W'(unit_valid_x[u] & unit_port_x[u][p]);
+        port_unit_x[p][u] = unit_port_x[u][p];
+      end
+    end
+    for (int u = 0; u < NUM_CU; u++) begin
+      older_same_warp_x[u] = 1'b0;
+      for (int j = 0; j < NUM_CU; j++) begin
+        older_same_warp_x[u] = older_same_warp_x[u]
+                             | (age_older_x[u][j] & unit_valid_x[j] & (unit_warp_x[j] == unit_warp_x[u]));
+      end
+    end
+  end
+
+  // The reset is sampled by every disable iff below, which Verilator takes
+  // for a synchronous use of an asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ==========================================================================
+  // Register-file reads
+  // ==========================================================================
+
+  a_grant_not_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)~|(oc_wb_read_grant_c1 & wb_oc_urgent_c1))
+  else $error("collector: read granted on a bank with an urgent write");
+
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)~|(arb_grant_c1 & ~unit_pending_c1))
+  else $error("collector: read granted to a source that is not pending");
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+
+  if (NUM_SCHED == 2) begin : g_dual
+    a_alloc_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)~|(alloc_unit_x[0] & alloc_unit_x[1]))
+    else $error("collector: one unit allocated to both schedulers");
+  end
+
+  for (genvar p = 0; p < NUM_SCHED; p++) begin : g_sched
+    a_alloc_when_available :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_oc_alloc_valid_i[p] |-> oc_sch_cu_available_i[p])
+    else $error("collector: scheduler %0d allocated without an available unit", p);
+
+    a_alloc_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) sch_oc_alloc_valid_i[p] |-> $onehot(
+        alloc_unit_x[p]
+    ))
+    else $error("collector: allocation of scheduler %0d did not take exactly one unit", p);
+
+    a_alloc_free_unit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ~|(alloc_unit_x[p] & unit_valid_x & ~unit_free_x))
+    else $error("collector: scheduler %0d allocated a held unit", p);
+
+    if (NUM_SCHED == 2) begin : g_cap
+      a_held_cap :
+      assert property (@(posedge clk) disable iff (!rst_n) held_x[p] <= HELD_CAP)
+      else $error("collector: scheduler %0d holds %0d units", p, held_x[p]);
+    end
+
+    // ========================================================================
+    // Dispatch
+    // ========================================================================
+
+    a_dispatch_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {ws_alu_valid_d[p], ws_sfu_valid_d[p], ws_ldst_valid_d[p]}
+    ))
+    else $error("collector: port %0d dispatched to two pipes", p);
+
+    a_move_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(move_unit_x[p]))
+    else $error("collector: port %0d moved two units", p);
+
+    a_move_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ~|(move_unit_x[p] & ~(unit_ready_x & port_unit_x[p])))
+    else $error("collector: port %0d moved a unit that was not its own ready unit", p);
+
+    a_move_not_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)~|(move_unit_x[p] & unit_wait_x))
+    else $error("collector: port %0d moved a unit waiting for its accept", p);
+
+    for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+      a_credit_never_negative :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        move_pipe_x[p][pipe] |-> credit_count_x[p][pipe] != '0)
+      else $error("collector: port %0d pipe %0d dispatched without a credit", p, pipe);
+    end
+
+    // ========================================================================
+    // LDST accept
+    // ========================================================================
+
+    a_one_request_per_unit :
+    assert property (@(posedge clk) disable iff (!rst_n) accept_count_x[p] == waiting_x[p])
+    else
+      $error(
+          "collector: port %0d has %0d requests outstanding for %0d waiting units",
+          p,
+          accept_count_x[p],
+          waiting_x[p]
+      );
+
+    a_fifo_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) accept_count_x[p] <= FIFO_SIZE)
+    else $error("collector: port %0d accept FIFO overflow", p);
+
+    a_accept_waiting_unit :
+    assert property (@(posedge clk) disable iff (!rst_n)~|(accept_unit_x[p] & ~unit_wait_x))
+    else $error("collector: port %0d accept answered a unit that was not waiting", p);
+
+    a_accept_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) ws_ldst_accept_ready_d[p])
+    else $error("collector: port %0d accept not ready out of reset", p);
+
+    a_accept_none :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ldst_ws_accept_valid_d[p] && ws_ldst_accept_ready_d[p] && accept_count_x[p] == '0
+        && !move_pipe_x[p][UNIT_LDST] |=> accept_none_x[p])
+    else $error("collector: port %0d accept with nothing outstanding not reported", p);
+
+    // ========================================================================
+    // Branch resolver
+    // ========================================================================
+
+    a_branch_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      oc_rs_branch_valid_d[p] && !rs_oc_branch_ready_d[p]
+        |=> oc_rs_branch_valid_d[p] && $stable(
+        oc_rs_branch_d[p]
+    ))
+    else $error("collector: port %0d branch dropped before ready", p);
+  end
+
+  // ==========================================================================
+  // Warp order
+  // ==========================================================================
+
+  for (genvar u = 0; u < NUM_CU; u++) begin : g_unit
+    logic moving_x;
+
+    always_comb begin
+      moving_x = 1'b0;
+      for (int p = 0; p < NUM_SCHED; p++) begin
+        moving_x = moving_x | move_unit_x[p][u];
+      end
+    end
+
+    a_warp_order :
+    assert property (@(posedge clk) disable iff (!rst_n) moving_x |-> !older_same_warp_x[u])
+    else
+      $error("collector: unit %0d dispatched behind an older unit of warp %0d", u, unit_warp_x[u]);
+
+    a_port_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) unit_valid_x[u] |-> $onehot(
+        unit_port_x[u]
+    ))
+    else $error("collector: unit %0d belongs to no single port", u);
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind yws_collector yws_collector_chk #(
+    .NUM_SCHED(NUM_SCHED),
+    .NUM_BANKS(NUM_BANKS),
+    .NUM_CU   (NUM_CU)
+) u_chk (.*);
