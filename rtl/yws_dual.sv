@@ -1,0 +1,58 @@
+// ============================================================================
+// yws_dual.sv : dual variant, two schedulers, eight banks, sixteen units
+// ============================================================================
+
+module yws_dual
+  import yws_pkg::*;
+#(
+  localparam int NUM_SCHED = 2,
+  localparam int NUM_BANKS = 8,
+  localparam int BANK_ROWS = 256,
+  localparam int NUM_CU    = 16
+) (
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  output logic                                  ws_env_rst_n,
+  input  logic                                  cta_ws_launch_valid_x,
+  output logic                                  ws_cta_launch_ready_x,
+  input  launch_t                               cta_ws_launch_x,
+  output logic                                  ws_cta_retire_valid_x,
+  input  logic                                  cta_ws_retire_ready_x,
+  output retire_t                               ws_cta_retire_x,
+  output logic       [NUM_SCHED-1:0]            ws_fe_req_valid_f,
+  input  logic       [NUM_SCHED-1:0]            fe_ws_req_ready_f,
+  output fetch_req_t [NUM_SCHED-1:0]            ws_fe_req_f,
+  input  logic       [NUM_SCHED-1:0]            fe_ws_rsp_valid_r,
+  output logic       [NUM_SCHED-1:0]            ws_fe_rsp_ready_r,
+  input  fetch_rsp_t [NUM_SCHED-1:0]            fe_ws_rsp_r,
+  output logic       [NUM_SCHED-1:0]            ws_alu_valid_d,
+  output logic       [NUM_SCHED-1:0]            ws_sfu_valid_d,
+  output logic       [NUM_SCHED-1:0]            ws_ldst_valid_d,
+  output dispatch_t  [NUM_SCHED-1:0]            ws_pipe_payload_d,
+  input  logic       [NUM_SCHED-1:0]            alu_ws_credit_d,
+  input  logic       [NUM_SCHED-1:0]            sfu_ws_credit_d,
+  input  logic       [NUM_SCHED-1:0]            ldst_ws_credit_d,
+  input  logic       [NUM_SCHED-1:0]            ldst_ws_accept_valid_d,
+  output logic       [NUM_SCHED-1:0]            ws_ldst_accept_ready_d,
+  input  mask_t      [NUM_SCHED-1:0]            ldst_ws_reject_mask_d,
+  input  logic [NUM_SCHED-1:0][NUM_PIPES-1:0]   pipe_ws_wb_valid_w,
+  output logic [NUM_SCHED-1:0][NUM_PIPES-1:0]   ws_pipe_wb_ready_w,
+  input  wb_t  [NUM_SCHED-1:0][NUM_PIPES-1:0]   pipe_ws_wb_w,
+  input  logic                                  apb_ws_psel_x,
+  input  logic                                  apb_ws_penable_x,
+  input  logic                                  apb_ws_pwrite_x,
+  input  logic [11:0]                           apb_ws_paddr_x,
+  input  logic [31:0]                           apb_ws_pwdata_x,
+  output logic [31:0]                           ws_apb_prdata_x,
+  output logic                                  ws_apb_pready_x,
+  output logic                                  ws_apb_pslverr_x
+);
+
+  yws_top #(
+    .NUM_SCHED (NUM_SCHED),
+    .NUM_BANKS (NUM_BANKS),
+    .BANK_ROWS (BANK_ROWS),
+    .NUM_CU    (NUM_CU)
+  ) u_top (.*);
+
+endmodule
