@@ -61,6 +61,12 @@ module yws_warp_ctrl_chk
     cta_ws_launch_valid_x |-> int'(cta_ws_launch_x.warp) < NUM_WARPS)
   else $error("warp_ctrl: launch names a warp out of range");
 
+  // An empty launch mask would leave a pending entry with no lanes to write
+  a_launch_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_fire_x |-> cta_ws_launch_x.mask != '0 && cta_ws_launch_x.reg_count != '0)
+  else $error("warp_ctrl: launch with an empty mask or no registers");
+
   a_launch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     launch_fire_x |-> (launch_onehot_x & ~warp_free_x) == '0)
