@@ -1,0 +1,107 @@
+# ============================================================================
+# Makefile : lint, test and elaboration of Yucay-WS
+# ============================================================================
+
+SHELL        := /bin/bash
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+export TMPDIR ?= /tmp
+
+VARIANTS     := single dual
+PARAMS_single := -GNUM_SCHED=1 -GNUM_BANKS=4 -GBANK_ROWS=512 -GNUM_CU=8
+PARAMS_dual   := -GNUM_SCHED=2 -GNUM_BANKS=8 -GBANK_ROWS=256 -GNUM_CU=16
+
+RTL_F        := rtl/yws.f
+CHK_F        := rtl/chk.f
+TB_F         := dv/tb/tb.f
+RTL_SRC      := $(shell cat $(RTL_F))
+CHK_SRC      := $(shell cat $(CHK_F))
+TB_SRC       := $(shell cat $(TB_F) 2>/dev/null)
+
+UNITS        := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
+
+VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+                -O2 -CFLAGS -O1
+
+.PHONY: all lint elab test unit top model synth clean help
+all: lint test elab
+
+help:
+	@echo "make lint | test | elab | model | synth | clean"
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(VARIANTS)))
+
+$(BUILD)/lint/%.ok: $(RTL_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module yws_$* \
+	  > $(BUILD)/lint/verilator_$*.log 2>&1 || (cat $(BUILD)/lint/verilator_$*.log; false)
+	$(SLANG) -f $(RTL_F) --top yws_$* \
+	  > $(BUILD)/lint/slang_$*.log 2>&1 || (cat $(BUILD)/lint/slang_$*.log; false)
+	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log \
+	  || (cat $(BUILD)/lint/slang_$*.log; false)
+	@touch $@
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(VARIANTS)))
+
+$(BUILD)/elab/%.ok: $(RTL_SRC) syn/elab.ys
+	@mkdir -p $(@D)
+	$(YOSYS) -p "read_slang -f $(RTL_F) --top yws_$*; script syn/elab.ys" \
+	  > $(BUILD)/elab/yosys_$*.log 2>&1 || (tail -40 $(BUILD)/elab/yosys_$*.log; false)
+	@! grep -E "^Warning: (found logic loop|multiple conflicting drivers|Wire .* is used but has no driver|Drivers conflicting)" \
+	  $(BUILD)/elab/yosys_$*.log || (echo "elab: problem found in yws_$*"; false)
+	@touch $@
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
+TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
+
+test: $(UNIT_RESULTS) $(TOP_BINS)
+	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
+	dv/tools/regress summary $(BUILD) dv/tests/tests.list
+
+# Unit testbenches, one per folder under dv/unit
+unit: $(UNIT_RESULTS)
+
+$(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(VERILATOR) $(VFLAGS_SIM) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_$* \
+	     > $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
+	 else echo "FAIL unit_$* build" > $@; fi
+	@cat $@
+
+# Top-level tests, listed in dv/tests/tests.list
+top: $(TOP_BINS)
+	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
+
+$(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
+	@mkdir -p $(BUILD)/top/$*
+	$(VERILATOR) $(VFLAGS_SIM) -j 4 $(PARAMS_$*) -Mdir $(@D) \
+	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
+	  > $(BUILD)/top/$*/build.log 2>&1 || (tail -40 $(BUILD)/top/$*/build.log; false)
+
+# ============================================================================
+# Protocol models, run outside CI
+# ============================================================================
+
+model:
+	dv/murphi/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
