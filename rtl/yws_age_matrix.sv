@@ -3,20 +3,20 @@
 // ============================================================================
 
 module yws_age_matrix #(
-  parameter int N = 8
+    parameter int N = 8
 ) (
-  input  logic                clk,
-  input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Entries made youngest this cycle
-  input  logic [N-1:0]        age_alloc_x,
+    // Entries made youngest this cycle
+    input logic [N-1:0] age_alloc_x,
 
-  // Oldest requesting entry
-  input  logic [N-1:0]        age_request_x,
-  output logic [N-1:0]        age_grant_x,
+    // Oldest requesting entry
+    input  logic [N-1:0] age_request_x,
+    output logic [N-1:0] age_grant_x,
 
-  // older[i][j] is set when entry j is older than entry i
-  output logic [N-1:0][N-1:0] age_older_x
+    // older[i][j] is set when entry j is older than entry i
+    output logic [N-1:0][N-1:0] age_older_x
 );
 
   logic [N-1:0][N-1:0] older_q;

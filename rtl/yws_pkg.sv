@@ -17,31 +17,31 @@ package yws_pkg;
 
   // Warp and lane counts are build-time macros so that layout can run at a
   // reduced size from the same sources.
-  localparam int NUM_WARPS    = `YWS_NUM_WARPS;
-  localparam int NUM_LANES    = `YWS_NUM_LANES;
+  localparam int NUM_WARPS = `YWS_NUM_WARPS;
+  localparam int NUM_LANES = `YWS_NUM_LANES;
 
-  localparam int WARP_W       = 6;
-  localparam int LANE_W       = $clog2(NUM_LANES);
-  localparam int PC_W         = 32;
-  localparam int REG_W        = 8;
-  localparam int REG_COUNT_W  = REG_W + 1;
-  localparam int ROW_W        = 9;
-  localparam int DATA_W       = 32;
-  localparam int NUM_SRC      = 3;
-  localparam int OPCODE_W     = 6;
-  localparam int SLOTS        = 2;
-  localparam int PWT_ENTRIES  = 6;
-  localparam int TAG_W        = 3;
-  localparam int COUNT_W      = LANE_W + 1;
-  localparam int STACK_DEPTH  = 16;
-  localparam int DEPTH_W      = 5;
-  localparam int CTA_SLOTS    = 16;
-  localparam int CTA_W        = 4;
-  localparam int FETCH_TAG_W  = 8;
-  localparam int CREDIT_W     = 5;
+  localparam int WARP_W = 6;
+  localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int PC_W = 32;
+  localparam int REG_W = 8;
+  localparam int REG_COUNT_W = REG_W + 1;
+  localparam int ROW_W = 9;
+  localparam int DATA_W = 32;
+  localparam int NUM_SRC = 3;
+  localparam int OPCODE_W = 6;
+  localparam int SLOTS = 2;
+  localparam int PWT_ENTRIES = 6;
+  localparam int TAG_W = 3;
+  localparam int COUNT_W = LANE_W + 1;
+  localparam int STACK_DEPTH = 16;
+  localparam int DEPTH_W = 5;
+  localparam int CTA_SLOTS = 16;
+  localparam int CTA_W = 4;
+  localparam int FETCH_TAG_W = 8;
+  localparam int CREDIT_W = 5;
   localparam int WB_FIFO_DEPTH = 4;
-  localparam int URGENT_WAIT  = 8;
-  localparam int NUM_PIPES    = 3;
+  localparam int URGENT_WAIT = 8;
+  localparam int NUM_PIPES = 3;
   localparam int MAX_CU_PER_SCHED_DUAL = 12;
 
   localparam logic [PC_W-1:0] RPC_BASE = '1;
@@ -50,16 +50,16 @@ package yws_pkg;
   // Scalar types
   // ==========================================================================
 
-  typedef logic [WARP_W-1:0]      warp_t;
-  typedef logic [NUM_LANES-1:0]   mask_t;
-  typedef logic [PC_W-1:0]        pc_t;
-  typedef logic [REG_W-1:0]       reg_t;
+  typedef logic [WARP_W-1:0] warp_t;
+  typedef logic [NUM_LANES-1:0] mask_t;
+  typedef logic [PC_W-1:0] pc_t;
+  typedef logic [REG_W-1:0] reg_t;
   typedef logic [REG_COUNT_W-1:0] reg_count_t;
-  typedef logic [ROW_W-1:0]       row_t;
-  typedef logic [TAG_W-1:0]       tag_t;
-  typedef logic [COUNT_W-1:0]     lane_count_t;
-  typedef logic [CTA_W-1:0]       cta_t;
-  typedef logic [DATA_W-1:0]      word_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [COUNT_W-1:0] lane_count_t;
+  typedef logic [CTA_W-1:0] cta_t;
+  typedef logic [DATA_W-1:0] word_t;
   typedef logic [FETCH_TAG_W-1:0] fetch_tag_t;
 
   typedef logic [NUM_LANES-1:0][DATA_W-1:0] row_data_t;
@@ -83,14 +83,14 @@ package yws_pkg;
   } ctrl_op_e;
 
   typedef struct packed {
-    unit_e                     unit;
-    logic [OPCODE_W-1:0]       opcode;
-    logic                      dst_valid;
-    reg_t                      dst;
-    logic [NUM_SRC-1:0]        src_valid;
+    unit_e                         unit;
+    logic [OPCODE_W-1:0]           opcode;
+    logic                          dst_valid;
+    reg_t                          dst;
+    logic [NUM_SRC-1:0]            src_valid;
     logic [NUM_SRC-1:0][REG_W-1:0] src;
-    word_t                     imm;
-    pc_t                       rpc;
+    word_t                         imm;
+    pc_t                           rpc;
   } uop_t;
 
 
@@ -142,11 +142,11 @@ package yws_pkg;
   } fetch_rsp_t;
 
   typedef struct packed {
-    warp_t                      warp;
-    tag_t                       tag;
-    pc_t                        pc;
-    uop_t                       uop;
-    mask_t                      mask;
+    warp_t                                         warp;
+    tag_t                                          tag;
+    pc_t                                           pc;
+    uop_t                                          uop;
+    mask_t                                         mask;
     logic [NUM_SRC-1:0][NUM_LANES-1:0][DATA_W-1:0] operand;
   } dispatch_t;
 

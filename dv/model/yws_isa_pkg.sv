@@ -84,8 +84,8 @@ package yws_isa_pkg;
   // programs never race between threads. Shared operations see one 4,096-word
   // memory common to all threads.
   function automatic longint unsigned ldst_address(input logic [OPCODE_W-1:0] opcode,
-                                                   input word_t a, input word_t imm,
-                                                   input int lane, input int warp);
+                                                   input word_t a, input word_t imm, input int lane,
+                                                   input int warp);
     word_t sum;
     sum = a + imm;
     if (opcode == LDST_LOAD_SHARED || opcode == LDST_STORE_SHARED) begin
