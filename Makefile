@@ -23,10 +23,12 @@ TB_SRC       := $(shell cat $(TB_F) 2>/dev/null)
 
 UNITS        := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
-VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-                -O2 -CFLAGS -O1
+VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
+# Unit testbenches run briefly, so their C++ is compiled without optimization
+CFLAGS_UNIT  := -CFLAGS -O0
+CFLAGS_TOP   := -CFLAGS -O1
 
-.PHONY: all lint elab test unit top model synth clean help
+.PHONY: all lint elab test unit top model synth mutants mutants-check clean help
 all: lint test elab
 
 help:
@@ -79,7 +81,7 @@ unit: $(UNIT_RESULTS)
 $(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
 	@mkdir -p $(@D)
 	@rm -f $@
-	@if $(VERILATOR) $(VFLAGS_SIM) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_$* \
+	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_$* \
 	     > $(@D)/build.log 2>&1; then \
 	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
@@ -92,9 +94,21 @@ top: $(TOP_BINS)
 
 $(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
 	@mkdir -p $(BUILD)/top/$*
-	$(VERILATOR) $(VFLAGS_SIM) -j 4 $(PARAMS_$*) -Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_TOP) -j 4 $(PARAMS_$*) -Mdir $(@D) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
 	  > $(BUILD)/top/$*/build.log 2>&1 || (tail -40 $(BUILD)/top/$*/build.log; false)
+
+# ============================================================================
+# Mutation tests
+# ============================================================================
+
+# Every row runs and its result is written back into doc/mutants.rst
+mutants:
+	dv/tools/mutants run --jobs 3
+
+# Rows recorded as killed must still be killed; the table is not touched
+mutants-check:
+	dv/tools/mutants run --check --jobs $(JOBS)
 
 # ============================================================================
 # Protocol models, run outside CI

@@ -455,9 +455,10 @@ module tb_warp_ctrl;
       record.cta         = cta_t'(slot);
       record.cta_warps   = warp_t'(count);
       record.pc          = pc_t'($urandom);
-      record.mask        = mask_t'($urandom);
+      // Legal launches only: a nonempty mask and at least one register
+      record.mask        = mask_t'($urandom) | mask_t'(1);
       record.reg_base    = row_t'($urandom);
-      record.reg_count   = reg_count_t'($urandom);
+      record.reg_count   = reg_count_t'($urandom % 256 + 1);
       launch_queue.push_back(record);
     end
   endtask
