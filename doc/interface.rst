@@ -428,6 +428,8 @@ Offset  Name               Type  Content
 0x050   ``COLLECT_COUNT``  RO    Collections completed (instructions with a register source)
 0x054   ``BANK_CONFLICTS`` RO    Sum over cycles of the banks with a read request left waiting
 0x058   ``REPLAYS``        RO    Accept responses with a nonempty reject mask
+0x05C   ``UNITS_HELD0``    RO    Sum over cycles of the collector units held by scheduler 0
+0x060   ``UNITS_HELD1``    RO    Sum over cycles of the collector units held by scheduler 1 (0 in the single variant)
 ======= ================== ===== ======================================================
 
 The protocol error kinds are 0 for a writeback to a free entry, 1 for an accept

@@ -49,12 +49,13 @@ module yws_collector
     output branch_t [NUM_SCHED-1:0] oc_rs_branch_d,
 
     // Counters and protocol errors
-    output logic  [          4:0] oc_cr_collecting_x,
-    output logic  [          4:0] oc_cr_collected_x,
-    output logic  [          4:0] oc_cr_conflict_x,
-    output logic  [NUM_SCHED-1:0] oc_cr_replay_x,
-    output logic                  oc_cr_perr_valid_x,
-    output perr_e                 oc_cr_perr_x
+    output logic  [          4:0]      oc_cr_collecting_x,
+    output logic  [          4:0]      oc_cr_collected_x,
+    output logic  [          4:0]      oc_cr_conflict_x,
+    output logic  [NUM_SCHED-1:0]      oc_cr_replay_x,
+    output logic  [NUM_SCHED-1:0][4:0] oc_cr_held_x,
+    output logic                       oc_cr_perr_valid_x,
+    output perr_e                      oc_cr_perr_x
 );
 
   localparam int CU_W = $clog2(NUM_CU);
@@ -84,6 +85,7 @@ module yws_collector
   logic      [NUM_SCHED-1:0][     NUM_SRC-1:0][NUM_BANKS-1:0] alloc_bank_x;
   row_t      [NUM_SCHED-1:0][     NUM_SRC-1:0]                alloc_row_x;
   logic      [   NUM_CU-1:0]                                  age_alloc_x;
+  logic      [NUM_SCHED-1:0][             4:0]                alloc_held_x;
 
   // Operand reads
   logic      [   NUM_CU-1:0][     NUM_SRC-1:0]                unit_pending_c1;
@@ -162,6 +164,7 @@ module yws_collector
       .unit_valid_x         (unit_valid_x),
       .unit_port_x          (unit_port_x),
       .unit_free_x          (unit_free_x),
+      .alloc_held_x         (alloc_held_x),
       .alloc_unit_x         (alloc_unit_x),
       .alloc_needed_x       (alloc_needed_x),
       .alloc_follow_x       (alloc_follow_x),
@@ -369,6 +372,7 @@ module yws_collector
   assign oc_cr_collecting_x = collecting_x;
   assign oc_cr_collected_x  = collected_x;
   assign oc_cr_conflict_x   = conflict_q;
+  assign oc_cr_held_x       = alloc_held_x;
 
   always_comb begin
     for (int p = 0; p < NUM_SCHED; p++) begin

@@ -26,11 +26,12 @@ module yws_csr
     output logic        ws_apb_pslverr_x,
 
     // Counter events
-    input logic [NUM_SCHED-1:0] sch_cr_issue_i,
-    input logic [          4:0] oc_cr_collecting_x,
-    input logic [          4:0] oc_cr_collected_x,
-    input logic [          4:0] oc_cr_conflict_x,
-    input logic [NUM_SCHED-1:0] oc_cr_replay_x,
+    input logic [NUM_SCHED-1:0]      sch_cr_issue_i,
+    input logic [          4:0]      oc_cr_collecting_x,
+    input logic [          4:0]      oc_cr_collected_x,
+    input logic [          4:0]      oc_cr_conflict_x,
+    input logic [NUM_SCHED-1:0]      oc_cr_replay_x,
+    input logic [NUM_SCHED-1:0][4:0] oc_cr_held_x,
 
     // Fault log and protocol errors
     input logic    wc_cr_fault_valid_x,
@@ -63,6 +64,8 @@ module yws_csr
   localparam addr_t ADDR_COLLECT_COUNT = 12'h050;
   localparam addr_t ADDR_BANK_CONFLICTS = 12'h054;
   localparam addr_t ADDR_REPLAYS = 12'h058;
+  localparam addr_t ADDR_UNITS_HELD0 = 12'h05C;
+  localparam addr_t ADDR_UNITS_HELD1 = 12'h060;
 
   localparam reg_word_t ID_VALUE = 32'h5957_5300 | reg_word_t'(NUM_SCHED);
 
@@ -116,7 +119,9 @@ module yws_csr
   localparam int CNT_COLLECT_COUNT = 4;
   localparam int CNT_BANK_CONFLICTS = 5;
   localparam int CNT_REPLAYS = 6;
-  localparam int NUM_COUNTERS = 7;
+  localparam int CNT_UNITS_HELD0 = 7;
+  localparam int CNT_UNITS_HELD1 = 8;
+  localparam int NUM_COUNTERS = 9;
   localparam int EVENT_W = 5;
 
   typedef logic [EVENT_W-1:0] event_t;
@@ -172,6 +177,8 @@ module yws_csr
       ADDR_COLLECT_COUNT:  reg_read_data = counter_q[CNT_COLLECT_COUNT];
       ADDR_BANK_CONFLICTS: reg_read_data = counter_q[CNT_BANK_CONFLICTS];
       ADDR_REPLAYS:        reg_read_data = counter_q[CNT_REPLAYS];
+      ADDR_UNITS_HELD0:    reg_read_data = counter_q[CNT_UNITS_HELD0];
+      ADDR_UNITS_HELD1:    reg_read_data = counter_q[CNT_UNITS_HELD1];
       default:             reg_mapped = 1'b0;
     endcase
   end
@@ -199,6 +206,7 @@ module yws_csr
   event_t [NUM_COUNTERS-1:0] event_d;
   event_t                    replay_sum;
   logic                      issue_second;
+  event_t                    held_second;
 
   always_comb begin
     replay_sum = '0;
@@ -207,10 +215,12 @@ module yws_csr
     end
   end
 
-  if (NUM_SCHED > 1) begin : g_issue_second
+  if (NUM_SCHED > 1) begin : g_second
     assign issue_second = sch_cr_issue_i[1];
-  end else begin : g_issue_single
+    assign held_second  = oc_cr_held_x[1];
+  end else begin : g_single
     assign issue_second = 1'b0;
+    assign held_second  = '0;
   end
 
   always_comb begin
@@ -223,6 +233,8 @@ module yws_csr
       event_d[CNT_COLLECT_COUNT]  = oc_cr_collected_x;
       event_d[CNT_BANK_CONFLICTS] = oc_cr_conflict_x;
       event_d[CNT_REPLAYS]        = replay_sum;
+      event_d[CNT_UNITS_HELD0]    = oc_cr_held_x[0];
+      event_d[CNT_UNITS_HELD1]    = held_second;
     end
   end
 

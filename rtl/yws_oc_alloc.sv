@@ -24,6 +24,9 @@ module yws_oc_alloc
     input logic [NUM_CU-1:0][NUM_SCHED-1:0] unit_port_x,
     input logic [NUM_CU-1:0]                unit_free_x,
 
+    // Units held per scheduler
+    output logic [NUM_SCHED-1:0][4:0] alloc_held_x,
+
     // Chosen unit and operand placement per scheduler
     output logic [NUM_SCHED-1:0][ NUM_CU-1:0]                alloc_unit_x,
     output logic [NUM_SCHED-1:0][NUM_SRC-1:0]                alloc_needed_x,
@@ -70,6 +73,22 @@ module yws_oc_alloc
   assign multi_free_x = |(free_x & ~lowest_x);
 
   // ==========================================================================
+  // Units held per scheduler
+  // ==========================================================================
+
+  logic [NUM_SCHED-1:0][HELD_W-1:0] held_x;
+
+  always_comb begin
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      held_x[p] = '0;
+      for (int u = 0; u < NUM_CU; u++) begin
+        held_x[p] = held_x[p] + HELD_W'(unit_valid_x[u] & unit_port_x[u][p]);
+      end
+      alloc_held_x[p] = 5'(held_x[p]);
+    end
+  end
+
+  // ==========================================================================
   // Offer per scheduler
   // ==========================================================================
 
@@ -80,24 +99,18 @@ module yws_oc_alloc
 
     // No contested unit in the single variant
     logic unused_single;
-    assign unused_single = ^{clk, rst_n, unit_port_x, highest_x, multi_free_x};
+    assign unused_single = ^{clk, rst_n, highest_x, multi_free_x};
 
   end else if (NUM_SCHED == 2) begin : g_dual
 
-    logic [1:0][HELD_W-1:0] held_x;
-    logic [1:0]             below_cap_x;
-    logic [1:0]             offer_x;
-    logic                   equal_x;
-    logic                   tie_en;
-    logic                   tie_q;
+    logic [1:0] below_cap_x;
+    logic [1:0] offer_x;
+    logic       equal_x;
+    logic       tie_en;
+    logic       tie_q;
 
-    // Units held per scheduler
     always_comb begin
       for (int p = 0; p < 2; p++) begin
-        held_x[p] = '0;
-        for (int u = 0; u < NUM_CU; u++) begin
-          held_x[p] = held_x[p] + HELD_W'(unit_valid_x[u] & unit_port_x[u][p]);
-        end
         below_cap_x[p] = held_x[p] < HELD_CAP;
       end
     end

@@ -122,6 +122,7 @@ module yws_top
   logic       [          4:0]                  oc_cr_collected_x;
   logic       [          4:0]                  oc_cr_conflict_x;
   logic       [NUM_SCHED-1:0]                  oc_cr_replay_x;
+  logic       [NUM_SCHED-1:0][            4:0] oc_cr_held_x;
   logic                                        oc_cr_perr_valid_x;
   perr_e                                       oc_cr_perr_x;
 
@@ -469,6 +470,7 @@ module yws_top
       .oc_cr_collected_x     (oc_cr_collected_x),
       .oc_cr_conflict_x      (oc_cr_conflict_x),
       .oc_cr_replay_x        (oc_cr_replay_x),
+      .oc_cr_held_x          (oc_cr_held_x),
       .oc_cr_perr_valid_x    (oc_cr_perr_valid_x),
       .oc_cr_perr_x          (oc_cr_perr_x)
   );
@@ -542,6 +544,7 @@ module yws_top
       .oc_cr_collected_x  (oc_cr_collected_x),
       .oc_cr_conflict_x   (oc_cr_conflict_x),
       .oc_cr_replay_x     (oc_cr_replay_x),
+      .oc_cr_held_x       (oc_cr_held_x),
       .wc_cr_fault_valid_x(wc_cr_fault_valid_x),
       .wc_cr_fault_x      (wc_cr_fault_x),
       .oc_cr_perr_valid_x (oc_cr_perr_valid_x),

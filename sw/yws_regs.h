@@ -23,6 +23,8 @@
 #define YWS_COLLECT_COUNT_OFFSET   0x050u
 #define YWS_BANK_CONFLICTS_OFFSET  0x054u
 #define YWS_REPLAYS_OFFSET         0x058u
+#define YWS_UNITS_HELD0_OFFSET     0x05Cu
+#define YWS_UNITS_HELD1_OFFSET     0x060u
 
 // ----------------------------------------------------------------------------
 // ID (read-only)

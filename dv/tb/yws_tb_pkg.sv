@@ -34,6 +34,8 @@ package yws_tb_pkg;
   localparam logic [11:0] ADDR_COLLECT_COUNT = 12'h050;
   localparam logic [11:0] ADDR_BANK_CONFLICT = 12'h054;
   localparam logic [11:0] ADDR_REPLAYS = 12'h058;
+  localparam logic [11:0] ADDR_UNITS_HELD0 = 12'h05C;
+  localparam logic [11:0] ADDR_UNITS_HELD1 = 12'h060;
 
   localparam logic [31:0] CTRL_COUNT_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_COUNT_CLEAR = 32'h2;

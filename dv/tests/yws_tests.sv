@@ -453,7 +453,7 @@ module yws_tests
     // Errors, and writes to read-only registers have no effect
     expect_error(1'b0, 12'h00C);
     expect_error(1'b0, 12'h020);
-    expect_error(1'b0, 12'h05C);
+    expect_error(1'b0, 12'h064);
     expect_error(1'b0, 12'hFFC);
     expect_error(1'b1, 12'h00C);
     expect_error(1'b1, 12'h800);
@@ -497,8 +497,10 @@ module yws_tests
     logic      [31:0] count;
     logic      [31:0] conflicts;
     logic      [31:0] replays;
+    logic      [31:0] held          [        2];
     real              ipc;
     real              latency;
+    string            occupancy;
     int               tolerance;
     int               difference;
 
@@ -530,6 +532,8 @@ module yws_tests
     tb_top.u_apb.read_ok(ADDR_COLLECT_COUNT, count);
     tb_top.u_apb.read_ok(ADDR_BANK_CONFLICT, conflicts);
     tb_top.u_apb.read_ok(ADDR_REPLAYS, replays);
+    tb_top.u_apb.read_ok(ADDR_UNITS_HELD0, held[0]);
+    tb_top.u_apb.read_ok(ADDR_UNITS_HELD1, held[1]);
     tb_top.u_apb.write_ok(ADDR_CTRL, CTRL_COUNT_ENABLE);
 
     if (cycles == 0 || count == 0) fail($sformatf("CYCLES %0d COLLECT_COUNT %0d", cycles, count));
@@ -543,6 +547,11 @@ module yws_tests
     end
     $display("[%0d] IPC %0.3f (target %0.2f), mean collection latency %0.3f (limit %0.2f)", cycle,
              ipc, IPC_TARGET, latency, LATENCY_MINIMUM + LATENCY_MARGIN);
+    occupancy = "";
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      occupancy = {occupancy, $sformatf(" %0.3f", real'(held[port]) / real'(cycles))};
+    end
+    $display("[%0d] mean units held per scheduler%s (of %0d units)", cycle, occupancy, NUM_CU);
     $display("[%0d] BANK_CONFLICTS %0d, REPLAYS %0d (testbench %0d)", cycle, conflicts, replays,
              replays_end - replays_start);
 

@@ -45,7 +45,10 @@ module yws_collector_chk
     input logic [NUM_SCHED-1:0][      NUM_CU-1:0]               accept_unit_x,
     input logic [NUM_SCHED-1:0]                                 accept_none_x,
     input logic [NUM_SCHED-1:0][   NUM_PIPES-1:0][CREDIT_W-1:0] credit_count_x,
-    input logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0]               accept_count_x
+    input logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0]               accept_count_x,
+
+    // Counters
+    input logic [NUM_SCHED-1:0][4:0] oc_cr_held_x
 );
 
   // ==========================================================================
@@ -54,6 +57,9 @@ module yws_collector_chk
 
   localparam logic [FIFO_COUNT_W-1:0] HELD_CAP = FIFO_COUNT_W'(unsigned'(MAX_CU_PER_SCHED_DUAL));
   localparam logic [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_COUNT_W'(unsigned'(NUM_CU));
+  localparam int HELD_MAX = (NUM_SCHED == 2 && MAX_CU_PER_SCHED_DUAL < NUM_CU) ?
+      MAX_CU_PER_SCHED_DUAL : NUM_CU;
+  localparam logic [4:0] HELD_LIMIT = 5'(unsigned'(HELD_MAX));
 
   logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0] waiting_x;
   logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0] held_x;
@@ -127,6 +133,21 @@ module yws_collector_chk
       assert property (@(posedge clk) disable iff (!rst_n) held_x[p] <= HELD_CAP)
       else $error("collector: scheduler %0d holds %0d units", p, held_x[p]);
     end
+
+    // ========================================================================
+    // Occupancy counter
+    // ========================================================================
+
+    a_held_count :
+    assert property (@(posedge clk) disable iff (!rst_n) oc_cr_held_x[p] == 5'(held_x[p]))
+    else
+      $error(
+          "collector: scheduler %0d occupancy %0d, units held %0d", p, oc_cr_held_x[p], held_x[p]
+      );
+
+    a_held_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) oc_cr_held_x[p] <= HELD_LIMIT)
+    else $error("collector: scheduler %0d occupancy %0d over the limit", p, oc_cr_held_x[p]);
 
     // ========================================================================
     // Dispatch

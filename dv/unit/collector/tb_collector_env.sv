@@ -28,40 +28,41 @@ module tb_collector_env
   // Device under test
   // ==========================================================================
 
-  logic                      rst_n;
-  logic      [NUM_SCHED-1:0] sch_oc_alloc_valid_i;
-  issue_t    [NUM_SCHED-1:0] sch_oc_alloc_i;
-  logic      [NUM_SCHED-1:0] oc_sch_cu_available_i;
-  logic      [NUM_WARPS-1:0] oc_cu_held_x;
-  row_t      [NUM_WARPS-1:0] wc_oc_reg_base_x;
-  logic      [NUM_BANKS-1:0] oc_rf_read_valid_c1;
-  row_t      [NUM_BANKS-1:0] oc_rf_read_row_c1;
-  row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c2;
-  logic      [NUM_BANKS-1:0] wb_oc_urgent_c1;
-  logic      [NUM_BANKS-1:0] oc_wb_read_grant_c1;
-  logic      [NUM_SCHED-1:0] ws_alu_valid_d;
-  logic      [NUM_SCHED-1:0] ws_sfu_valid_d;
-  logic      [NUM_SCHED-1:0] ws_ldst_valid_d;
-  dispatch_t [NUM_SCHED-1:0] ws_pipe_payload_d;
-  logic      [NUM_SCHED-1:0] alu_ws_credit_d;
-  logic      [NUM_SCHED-1:0] sfu_ws_credit_d;
-  logic      [NUM_SCHED-1:0] ldst_ws_credit_d;
-  logic      [NUM_SCHED-1:0] ldst_ws_accept_valid_d;
-  logic      [NUM_SCHED-1:0] ws_ldst_accept_ready_d;
-  mask_t     [NUM_SCHED-1:0] ldst_ws_reject_mask_d;
-  logic      [NUM_SCHED-1:0] oc_rs_branch_valid_d;
-  logic      [NUM_SCHED-1:0] rs_oc_branch_ready_d;
-  branch_t   [NUM_SCHED-1:0] oc_rs_branch_d;
-  logic      [          4:0] oc_cr_collecting_x;
-  logic      [          4:0] oc_cr_collected_x;
-  logic      [          4:0] oc_cr_conflict_x;
-  logic      [NUM_SCHED-1:0] oc_cr_replay_x;
-  logic                      oc_cr_perr_valid_x;
-  perr_e                     oc_cr_perr_x;
-  logic      [NUM_BANKS-1:0] wb_rf_write_valid_w;
-  row_t      [NUM_BANKS-1:0] wb_rf_write_row_w;
-  mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_w;
-  row_data_t [NUM_BANKS-1:0] wb_rf_write_data_w;
+  logic                           rst_n;
+  logic      [NUM_SCHED-1:0]      sch_oc_alloc_valid_i;
+  issue_t    [NUM_SCHED-1:0]      sch_oc_alloc_i;
+  logic      [NUM_SCHED-1:0]      oc_sch_cu_available_i;
+  logic      [NUM_WARPS-1:0]      oc_cu_held_x;
+  row_t      [NUM_WARPS-1:0]      wc_oc_reg_base_x;
+  logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c1;
+  row_t      [NUM_BANKS-1:0]      oc_rf_read_row_c1;
+  row_data_t [NUM_BANKS-1:0]      rf_oc_read_data_c2;
+  logic      [NUM_BANKS-1:0]      wb_oc_urgent_c1;
+  logic      [NUM_BANKS-1:0]      oc_wb_read_grant_c1;
+  logic      [NUM_SCHED-1:0]      ws_alu_valid_d;
+  logic      [NUM_SCHED-1:0]      ws_sfu_valid_d;
+  logic      [NUM_SCHED-1:0]      ws_ldst_valid_d;
+  dispatch_t [NUM_SCHED-1:0]      ws_pipe_payload_d;
+  logic      [NUM_SCHED-1:0]      alu_ws_credit_d;
+  logic      [NUM_SCHED-1:0]      sfu_ws_credit_d;
+  logic      [NUM_SCHED-1:0]      ldst_ws_credit_d;
+  logic      [NUM_SCHED-1:0]      ldst_ws_accept_valid_d;
+  logic      [NUM_SCHED-1:0]      ws_ldst_accept_ready_d;
+  mask_t     [NUM_SCHED-1:0]      ldst_ws_reject_mask_d;
+  logic      [NUM_SCHED-1:0]      oc_rs_branch_valid_d;
+  logic      [NUM_SCHED-1:0]      rs_oc_branch_ready_d;
+  branch_t   [NUM_SCHED-1:0]      oc_rs_branch_d;
+  logic      [          4:0]      oc_cr_collecting_x;
+  logic      [          4:0]      oc_cr_collected_x;
+  logic      [          4:0]      oc_cr_conflict_x;
+  logic      [NUM_SCHED-1:0]      oc_cr_replay_x;
+  logic      [NUM_SCHED-1:0][4:0] oc_cr_held_x;
+  logic                           oc_cr_perr_valid_x;
+  perr_e                          oc_cr_perr_x;
+  logic      [NUM_BANKS-1:0]      wb_rf_write_valid_w;
+  row_t      [NUM_BANKS-1:0]      wb_rf_write_row_w;
+  mask_t     [NUM_BANKS-1:0]      wb_rf_write_mask_w;
+  row_data_t [NUM_BANKS-1:0]      wb_rf_write_data_w;
 
   yws_collector #(
       .NUM_SCHED(NUM_SCHED),
@@ -98,6 +99,7 @@ module tb_collector_env
       .oc_cr_collected_x     (oc_cr_collected_x),
       .oc_cr_conflict_x      (oc_cr_conflict_x),
       .oc_cr_replay_x        (oc_cr_replay_x),
+      .oc_cr_held_x          (oc_cr_held_x),
       .oc_cr_perr_valid_x    (oc_cr_perr_valid_x),
       .oc_cr_perr_x          (oc_cr_perr_x)
   );
@@ -481,6 +483,16 @@ module tb_collector_env
     conflict_sum += longint'(oc_cr_conflict_x);
     for (int p = 0; p < NUM_SCHED; p++) begin
       replays_seen += longint'(oc_cr_replay_x[p]);
+    end
+    // The accept is registered in the design, so a unit freed by its accept
+    // is still counted in the cycle after the reference drops it.
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      if (int'(oc_cr_held_x[p]) != held[p] + just_freed[p]) begin
+        fail(
+            $sformatf(
+            "scheduler %0d occupancy %0d, expected %0d", p, oc_cr_held_x[p], held[p] + just_freed[p]
+            ));
+      end
     end
     // The reference pops an LDST at its accept, a cycle before the design
     // frees the unit, so only an outstanding instruction is checked.

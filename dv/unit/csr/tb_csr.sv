@@ -23,7 +23,7 @@ module tb_csr
   localparam logic [11:0] ADDR_PERR_INFO = 12'h01C;
   localparam logic [11:0] ADDR_COUNTER_BASE = 12'h040;
   localparam logic [11:0] ADDR_COLLECT_SUM = 12'h04C;
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_COUNTERS = 9;
 
   localparam logic [31:0] CTRL_COUNT_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_COUNT_CLEAR = 32'h2;
@@ -33,26 +33,27 @@ module tb_csr
   // Unit under test
   // ==========================================================================
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    apb_ws_psel_x;
-  logic                    apb_ws_penable_x;
-  logic                    apb_ws_pwrite_x;
-  logic    [         11:0] apb_ws_paddr_x;
-  logic    [         31:0] apb_ws_pwdata_x;
-  logic    [         31:0] ws_apb_prdata_x;
-  logic                    ws_apb_pready_x;
-  logic                    ws_apb_pslverr_x;
-  logic    [NUM_SCHED-1:0] sch_cr_issue_i;
-  logic    [          4:0] oc_cr_collecting_x;
-  logic    [          4:0] oc_cr_collected_x;
-  logic    [          4:0] oc_cr_conflict_x;
-  logic    [NUM_SCHED-1:0] oc_cr_replay_x;
-  logic                    wc_cr_fault_valid_x;
-  retire_t                 wc_cr_fault_x;
-  logic                    oc_cr_perr_valid_x;
-  perr_e                   oc_cr_perr_x;
-  logic                    wb_cr_perr_valid_x;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         apb_ws_psel_x;
+  logic                         apb_ws_penable_x;
+  logic                         apb_ws_pwrite_x;
+  logic    [         11:0]      apb_ws_paddr_x;
+  logic    [         31:0]      apb_ws_pwdata_x;
+  logic    [         31:0]      ws_apb_prdata_x;
+  logic                         ws_apb_pready_x;
+  logic                         ws_apb_pslverr_x;
+  logic    [NUM_SCHED-1:0]      sch_cr_issue_i;
+  logic    [          4:0]      oc_cr_collecting_x;
+  logic    [          4:0]      oc_cr_collected_x;
+  logic    [          4:0]      oc_cr_conflict_x;
+  logic    [NUM_SCHED-1:0]      oc_cr_replay_x;
+  logic    [NUM_SCHED-1:0][4:0] oc_cr_held_x;
+  logic                         wc_cr_fault_valid_x;
+  retire_t                      wc_cr_fault_x;
+  logic                         oc_cr_perr_valid_x;
+  perr_e                        oc_cr_perr_x;
+  logic                         wb_cr_perr_valid_x;
 
   yws_csr #(
       .NUM_SCHED(NUM_SCHED),
@@ -74,6 +75,7 @@ module tb_csr
       .oc_cr_collected_x  (oc_cr_collected_x),
       .oc_cr_conflict_x   (oc_cr_conflict_x),
       .oc_cr_replay_x     (oc_cr_replay_x),
+      .oc_cr_held_x       (oc_cr_held_x),
       .wc_cr_fault_valid_x(wc_cr_fault_valid_x),
       .wc_cr_fault_x      (wc_cr_fault_x),
       .oc_cr_perr_valid_x (oc_cr_perr_valid_x),
@@ -170,6 +172,8 @@ module tb_csr
       event_value[4] = 32'(oc_cr_collected_x);
       event_value[5] = 32'(oc_cr_conflict_x);
       event_value[6] = 32'($countones(oc_cr_replay_x));
+      event_value[7] = 32'(oc_cr_held_x[0]);
+      event_value[8] = (NUM_SCHED > 1) ? 32'(oc_cr_held_x[NUM_SCHED-1]) : 32'd0;
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (count_clear) begin
           model_counter[i] = '0;
@@ -228,12 +232,16 @@ module tb_csr
       oc_cr_collected_x  = 5'($urandom_range(4));
       oc_cr_conflict_x   = 5'($urandom_range(NUM_BANKS));
       oc_cr_replay_x     = NUM_SCHED'($urandom);
+      for (int s = 0; s < NUM_SCHED; s++) begin
+        oc_cr_held_x[s] = 5'($urandom_range(NUM_CU));
+      end
     end else begin
       sch_cr_issue_i     = '0;
       oc_cr_collecting_x = '0;
       oc_cr_collected_x  = '0;
       oc_cr_conflict_x   = '0;
       oc_cr_replay_x     = '0;
+      oc_cr_held_x       = '0;
     end
     wc_cr_fault_valid_x  = $urandom_range(99) < fault_percent;
     wc_cr_fault_x        = retire_t'({$urandom, $urandom});
@@ -418,13 +426,13 @@ module tb_csr
         12'h00C,
         12'h020,
         12'h03C,
-        12'h05C,
+        12'h064,
         12'h100,
         12'hFFC,
         12'h001,
         12'h042
     };
-    logic [11:0] read_only[9] = '{
+    logic [11:0] read_only[11] = '{
         ADDR_ID,
         ADDR_CONFIG,
         ADDR_FAULT_COUNT,
@@ -433,7 +441,9 @@ module tb_csr
         ADDR_PERR_INFO,
         12'h040,
         12'h048,
-        12'h058
+        12'h058,
+        12'h05C,
+        12'h060
     };
     foreach (unmapped[i]) begin
       read_check(unmapped[i], "unmapped read");
