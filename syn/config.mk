@@ -1,0 +1,56 @@
+# ============================================================================
+# config.mk : flow configuration for yws_single and yws_dual on ASAP7
+# ============================================================================
+
+# FLOW_VARIANT selects the top, either single or dual
+ifeq ($(filter single dual,$(FLOW_VARIANT)),)
+  $(error FLOW_VARIANT must be single or dual, got '$(FLOW_VARIANT)')
+endif
+
+YWS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = yws_$(FLOW_VARIANT)
+export DESIGN_NICKNAME    = yws
+
+export VERILOG_FILES      = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl/yws.f))
+export VERILOG_DEFINES   += -D YWS_ASAP7
+export SDC_FILE           = $(YWS_ROOT)/syn/constraints.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Mapping the flat netlist did not finish in 76 minutes, so each module is
+# mapped on its own, with the shorter area script
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA           = 1
+
+# Yosys's abc hangs under a long temporary path
+export TMPDIR             = /tmp
+
+# ============================================================================
+# Register file macros
+# ============================================================================
+
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,44 @@
+# ============================================================================
+# constraints.sdc : clock, port and reset constraints for Yucay-WS
+# ============================================================================
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+set clk_period     2200
+set clk_port_name  clk
+
+create_clock -name clk -period $clk_period [get_ports $clk_port_name]
+
+# ============================================================================
+# Ports
+# ============================================================================
+
+set clk_port        [get_ports $clk_port_name]
+set data_inputs     [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+
+# Neighbouring blocks use 30 % of the cycle at most and at least 5 %, leaving 70 % here
+set io_delay_max    [expr {0.30 * $clk_period}]
+set io_delay_min    [expr {0.05 * $clk_period}]
+
+set_input_delay  -clock clk -max $io_delay_max $data_inputs
+set_input_delay  -clock clk -min $io_delay_min $data_inputs
+set_output_delay -clock clk -max $io_delay_max [all_outputs]
+set_output_delay -clock clk -min $io_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load         4.0                                [all_outputs]
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+# rst_n is a static asynchronous reset whose release passes through
+# yws_reset_sync, so no path from the port is timed.
+set_false_path -from [get_ports rst_n]
+
+# The synchronized reset is one unbuffered net to every flop until the reset
+# tree is built, so its recovery, removal and output paths are left out here.
+# Remove this exception once the reset is buffered after placement.
+set_false_path -from [get_cells -hierarchical *u_reset_sync*]
