@@ -216,8 +216,8 @@ The table below lists every row with the result of its last recorded run.
      - ``issue_warp_i        = issue_warp_i & warp_t'(w);``
      - bitor_to_and
      - data
-     - none
-     - no test
+     - sched
+     - killed
    * - M13
      - rtl/yws_sched.sv
      - 153
@@ -225,8 +225,8 @@ The table below lists every row with the result of its last recorded run.
      - ``(head_needs_event_i[w] || rs_sch_event_ready_i) ||``
      - and_to_or
      - control
-     - none
-     - no test
+     - sched
+     - killed
    * - M14
      - rtl/yws_csr.sv
      - 184
@@ -401,33 +401,17 @@ stack          4      4      0        0        0
 warp_ctrl      4      4      0        0        0
 writeback      3      3      0        0        0
 csr            2      2      0        0        0
-sched          2      0      0        0        2
+sched          2      2      0        0        0
 collector      10     10     0        0        0
-**Total**      30     28     0        0        2
+**Total**      30     30     0        0        0
 ============== ====== ====== ======== ======== =======
 
-Of the 28 kills, 21 came from a testbench check, 6 from a bound checker
-assertion (M15, M16, M19, M20, M23, M25) and one from the testbench cycle
-watchdog (M24, after 200000 cycles). The unmutated RTL passes all seven unit
-tests with the same flags.
-
-4.2 Rows without a test
------------------------
-
-The scheduler has no unit testbench and the top-level tests do not run yet,
-so the two scheduler rows were not run. They count as not killed until a test
-covers them. The table below gives the stimulus that would catch each one.
-
-====== ================================================================
-Id     Stimulus that kills the fault
-====== ================================================================
-M12    Issue from any warp other than warp 0 and compare
-       ``sch_ib_pop_warp_i`` and the collector allocation warp with the
-       selected warp. The fault forces the issued warp number to 0.
-M13    Hold ``oc_sch_cu_available_i`` low and ``rs_sch_event_ready_i``
-       high while an ALU head is ready. The fault issues it anyway and
-       ``a_alloc_available`` in ``yws_sched_chk`` fires.
-====== ================================================================
+Of the 30 kills, 21 came from a testbench check, 8 from a bound checker
+assertion (M12, M13, M15, M16, M19, M20, M23, M25) and one from the testbench
+cycle watchdog (M24, after 200000 cycles). The scheduler rows were run after
+its unit testbench was added, and that testbench also kills both faults when
+its checker is left out. The unmutated RTL passes all eight unit tests with the
+same flags.
 
 5. Build and Run Time
 =====================
