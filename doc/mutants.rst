@@ -445,22 +445,9 @@ cycle watchdog kills it, so the wall-clock time-out is set to 900 s.
 6. Continuous Integration
 =========================
 
-A unit's rows join CI once its unit test passes, and all seven unit tests pass
-now. CI runs the subset in the table below with ``--check``, which fails when
-a row recorded as killed is no longer killed. The subset holds one killed row
-per unit and took 223 s of wall time with ``xargs -P 3`` at a load average
-near 12. The full set runs in ``make mutants``, outside CI.
-
-====== ============ ===================================================
-Id     Test         Reason for the choice
-====== ============ ===================================================
-M23    collector    Accept FIFO count, caught by a checker assertion
-M04    stack        Reconvergence PC at launch, caught in 61 cycles
-M09    ibuf         Fill hit condition, caught by the fill check
-M16    scoreboard   Entry enable, caught by a checker assertion
-M20    writeback    FIFO read pointer, caught by a checker assertion
-M05    warp_ctrl    Warp end condition forced true in ACTIVE
-M15    csr          Read data mux, caught by a checker assertion
-====== ============ ===================================================
+A unit's rows join CI once its unit test passes, and all eight unit tests pass
+now. CI runs ``make mutants-check``, which builds and runs every row recorded
+as killed and fails when one of them is no longer killed. The table itself is
+changed only by ``make mutants``.
 
 .. draws done: 1 2
