@@ -58,7 +58,8 @@ done
 # ============================================================================
 
 area=$(awk '/Chip area for (top )?module/ {value = $NF} END {print value}' "$stat")
-cells=$(awk '/^ +[0-9]+ +[0-9.]+ +cells$/ {value = $1} END {print value}' "$stat")
+# The hierarchy summary gives the count of the whole top, submodules included
+cells=$(awk -v top="yws_$variant" '$NF == top && $1 ~ /^[0-9]+$/ {value = $1} END {print value}' "$stat")
 macros=$(awk '$NF == "fakeram7_256x32" {value = $1} END {print value + 0}' "$stat")
 [[ -n $area && -n $cells ]] || fail "no area or cell count in $stat"
 

@@ -110,7 +110,29 @@ counters.
 The bank-free minimum collection latency is 2 cycles, so the targets allow
 3.5 cycles.
 
+The single variant was synthesized at full size by `make synth` (OpenROAD flow
+on ASAP7, hierarchical mapping) and timed before placement at 2,200 ps. The
+results are below. The dual variant's synthesis had not finished when this
+was written.
+
+| Figure                                  | Single                |
+|-----------------------------------------|-----------------------|
+| Cells, macros included                  | 575,912               |
+| Area (um2), macros included             | 168,878               |
+| `fakeram7_256x32` macros                | 265                   |
+| Worst setup slack, slow corner (ps)     | -1,535                |
+| Total negative setup slack, slow (ps)   | -14,018,677           |
+| Worst hold slack, fast corner (ps)      | +24                   |
+| Latches                                 | 0                     |
+
 ## Known issues
+
+- The 2,200 ps clock is not met after synthesis. The worst path (slack
+  -1,535 ps at the slow corner) runs from the launch port through warp
+  control's lookup of the named slot's state and into the fetch arbiter of the
+  instruction buffer, and thousands of other endpoints fail. The netlist is
+  timed before placement and buffer repair, with area-oriented mapping, so
+  the figure is pessimistic, but the RTL paths still have to be cut.
 
 - Line and branch coverage (`make coverage`), the SymbiYosys proofs
   (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
