@@ -130,9 +130,10 @@ was written.
 - The 2,200 ps clock is not met after synthesis. The worst path (slack
   -1,535 ps at the slow corner) runs from the launch port through warp
   control's lookup of the named slot's state and into the fetch arbiter of the
-  instruction buffer, and thousands of other endpoints fail. The netlist is
-  timed before placement and buffer repair, with area-oriented mapping, so
-  the figure is pessimistic, but the RTL paths still have to be cut.
+  instruction buffer, and the total negative slack shows that many other
+  endpoints fail too. The netlist is timed before placement and buffer
+  repair, with area-oriented mapping. No RTL change for timing has been made
+  yet.
 
 - Line and branch coverage (`make coverage`), the SymbiYosys proofs
   (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
