@@ -19,8 +19,7 @@ Each finding is listed below with its failing case, its severity, the fix and
 the test or run that covers it. Test names are top-level tests of
 ``dv/tests/tests.list``, run on both variants, unless a unit testbench or a
 make target is named. Every covering test named below passes in the current
-regression (``make test``), except the synthesis run of DR-11, whose result is
-given in the README.
+regression (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +122,11 @@ given in the README.
      - Medium
      - Credits per pipe and a registered payload per port. Pipe inputs are
        registered before selection.
-     - ``make synth`` timing report
+     - ``make synth`` timing report of the single variant. Paths from the
+       credit and accept inputs end in registers with 1,397 ps of slack and
+       the dispatch outputs leave registers with 1,422 ps, at the slow corner
+       before placement. The design as a whole does not yet meet the clock
+       (README).
    * - DR-12
      - The workload and the random tests read registers never written, which
        the model cannot predict.
