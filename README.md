@@ -131,9 +131,12 @@ was written.
   -1,535 ps at the slow corner) runs from the launch port through warp
   control's lookup of the named slot's state and into the fetch arbiter of the
   instruction buffer, and the total negative slack shows that many other
-  endpoints fail too. The netlist is timed before placement and buffer
-  repair, with area-oriented mapping. No RTL change for timing has been made
-  yet.
+  endpoints fail too. The worst slack by register group is -1,535 ps at the
+  instruction buffer's fetch PCs, -1,432 ps at its slot PCs, -1,369 ps at the
+  register-file macro inputs (bank arbiter to RAM address), -985 ps at the
+  barrier arrival counts and -899 ps at the scoreboard dependency masks. The
+  netlist is timed before placement and buffer repair, with area-oriented
+  mapping. No RTL change for timing has been made yet.
 
 - Line and branch coverage (`make coverage`), the SymbiYosys proofs
   (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
