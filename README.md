@@ -110,9 +110,9 @@ counters.
 The bank-free minimum collection latency is 2 cycles, so the targets allow
 3.5 cycles.
 
-The single variant was synthesized at full size by `make synth` (OpenROAD flow
-on ASAP7, hierarchical mapping) and timed before placement at 2,200 ps. The
-results are below. The dual variant's synthesis had not finished when this
+The single variant was synthesized at full size with the flow configuration of
+`make synth` (OpenROAD flow on ASAP7, hierarchical mapping) and timed by its
+timing step before placement at 2,200 ps. The results are below. The dual variant's synthesis had not finished when this
 was written.
 
 | Figure                                  | Single                |
@@ -137,7 +137,6 @@ was written.
   barrier arrival counts and -899 ps at the scoreboard dependency masks. The
   netlist is timed before placement and buffer repair, with area-oriented
   mapping. No RTL change for timing has been made yet.
-
 - Line and branch coverage (`make coverage`), the SymbiYosys proofs
   (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
   proof or layout figure is claimed.
