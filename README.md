@@ -110,33 +110,37 @@ counters.
 The bank-free minimum collection latency is 2 cycles, so the targets allow
 3.5 cycles.
 
-The single variant was synthesized at full size with the flow configuration of
+Both variants were synthesized at full size with the flow configuration of
 `make synth` (OpenROAD flow on ASAP7, hierarchical mapping) and timed by its
-timing step before placement at 2,200 ps. The results are below. The dual variant's synthesis had not finished when this
-was written.
+timing step before placement at 2,200 ps. The results are below.
 
-| Figure                                  | Single                |
-|-----------------------------------------|-----------------------|
-| Cells, macros included                  | 575,912               |
-| Area (um2), macros included             | 168,878               |
-| `fakeram7_256x32` macros                | 265                   |
-| Worst setup slack, slow corner (ps)     | -1,535                |
-| Total negative setup slack, slow (ps)   | -14,018,677           |
-| Worst hold slack, fast corner (ps)      | +24                   |
-| Latches                                 | 0                     |
+| Figure                                  | Single        | Dual          |
+|-----------------------------------------|---------------|---------------|
+| Cells, macros included                  | 575,912       | 1,655,863     |
+| Area (um2), macros included             | 168,878       | 276,356       |
+| `fakeram7_256x32` macros                | 265           | 268           |
+| Worst setup slack, slow corner (ps)     | -1,535        | -1,588        |
+| Total negative setup slack, slow (ps)   | -14,018,677   | -20,937,526   |
+| Worst hold slack, fast corner (ps)      | +24           | +14           |
+| Latches                                 | 0             | 0             |
+| Synthesis run time (min)                | 24            | 61            |
 
 ## Known issues
 
-- The 2,200 ps clock is not met after synthesis. The worst path (slack
-  -1,535 ps at the slow corner) runs from the launch port through warp
-  control's lookup of the named slot's state and into the fetch arbiter of the
+- The 2,200 ps clock is not met after synthesis in either variant. In the dual
+  variant the worst path (-1,588 ps) runs from a pipe credit counter through
+  dispatch selection, the freeing of a collector unit, unit availability and
+  the scheduler's issue into a CTA arrival count. In the single variant the
+  worst path (-1,535 ps) runs from the launch port through warp control's
+  lookup of the named slot's state and into the fetch arbiter of the
   instruction buffer, and the total negative slack shows that many other
-  endpoints fail too. The worst slack by register group is -1,535 ps at the
-  instruction buffer's fetch PCs, -1,432 ps at its slot PCs, -1,369 ps at the
-  register-file macro inputs (bank arbiter to RAM address), -985 ps at the
-  barrier arrival counts and -899 ps at the scoreboard dependency masks. The
-  netlist is timed before placement and buffer repair, with area-oriented
-  mapping. No RTL change for timing has been made yet.
+  endpoints fail too. In the single variant the worst slack by register group
+  is -1,535 ps at the instruction buffer's fetch PCs, -1,432 ps at its slot
+  PCs, -1,369 ps at the register-file macro inputs (bank arbiter to RAM
+  address), -985 ps at the barrier arrival counts and -899 ps at the
+  scoreboard dependency masks. The netlist is timed before placement and
+  buffer repair, with area-oriented mapping. No RTL change for timing has been
+  made yet.
 - Line and branch coverage (`make coverage`), the SymbiYosys proofs
   (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
   proof or layout figure is claimed.
