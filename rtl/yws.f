@@ -3,6 +3,7 @@ rtl/yws_reset_sync.sv
 rtl/yws_ram_1rw.sv
 rtl/yws_fifo.sv
 rtl/yws_age_matrix.sv
+rtl/yws_lowest_set.sv
 rtl/yws_ibuf.sv
 rtl/yws_scoreboard.sv
 rtl/yws_stack.sv

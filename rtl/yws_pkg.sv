@@ -214,13 +214,16 @@ package yws_pkg;
   // Helpers
   // ==========================================================================
 
+  // Adder tree, so the depth grows with log2 of the lane count
   function automatic lane_count_t popcount(input mask_t mask);
-    lane_count_t count;
-    count = '0;
+    lane_count_t sum[2*NUM_LANES];
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      count = count + lane_count_t'(mask[lane]);
+      sum[NUM_LANES+lane] = lane_count_t'(mask[lane]);
     end
-    return count;
+    for (int node = NUM_LANES - 1; node >= 1; node--) begin
+      sum[node] = sum[2*node] + sum[2*node+1];
+    end
+    return sum[1];
   endfunction
 
 endpackage
