@@ -86,13 +86,20 @@ module yws_warp_ctrl
   warp_t                       cta_retired_q      [CTA_SLOTS];
   logic        [CTA_SLOTS-1:0] cta_release_x;
 
-  // Events
+  // Launch register
   logic                        launch_fire_x;
+  logic        [NUM_WARPS-1:0] launch_open_x;
+  logic                        launch_valid_q;
+  launch_t                     launch_q;
   logic        [NUM_WARPS-1:0] launch_onehot_x;
+
+  // Events
   logic        [NUM_WARPS-1:0] bar_hit_x;
   logic        [NUM_WARPS-1:0] end_hit_x;
   fault_t                      end_record_x       [NUM_WARPS];
-  logic        [NUM_SCHED-1:0] arrival_valid_x;
+  logic        [NUM_SCHED-1:0] arrival_valid_d;
+  logic        [NUM_SCHED-1:0] arrival_valid_q;
+  warp_t       [NUM_SCHED-1:0] arrival_warp_q;
   cta_t        [NUM_SCHED-1:0] arrival_cta_x;
 
   // Drain
@@ -100,6 +107,11 @@ module yws_warp_ctrl
   logic        [NUM_WARPS-1:0] drain_select_x;
   logic                        drain_fire_x;
   cta_t                        drain_cta_x;
+  logic                        finish_valid_q;
+  cta_t                        finish_cta_q;
+
+  // Per-warp records for the one-hot selections
+  retire_t     [NUM_WARPS-1:0] warp_record_x;
 
   // Retire offer
   logic                        retire_valid_q;
@@ -115,6 +127,19 @@ module yws_warp_ctrl
   retire_t                     log_q;
   logic        [NUM_WARPS-1:0] log_select_x;
   retire_t                     log_next_x;
+
+  // AND-OR of the records picked by a one-hot vector, as a balanced tree
+  function automatic retire_t onehot_record(input logic [NUM_WARPS-1:0] select,
+                                            input retire_t [NUM_WARPS-1:0] record);
+    retire_t node[2*NUM_WARPS];
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      node[NUM_WARPS+w] = select[w] ? record[w] : '0;
+    end
+    for (int n = NUM_WARPS - 1; n >= 1; n--) begin
+      node[n] = node[2*n] | node[2*n+1];
+    end
+    return node[1];
+  endfunction
 
   // ==========================================================================
   // State decode and table outputs
@@ -134,46 +159,70 @@ module yws_warp_ctrl
   assign wc_active_x       = warp_active_x;
   assign wc_fetch_enable_x = warp_active_x | warp_barrier_x;
 
+  // Records for the one-hot selections
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_record
+    assign warp_record_x[w].warp   = warp_t'(w);
+    assign warp_record_x[w].cta    = cta_q[w];
+    assign warp_record_x[w].status = status_q[w];
+    assign warp_record_x[w].pc     = end_pc_q[w];
+  end
+
   // ==========================================================================
   // Launch handshake
   // ==========================================================================
 
-  // Ready is gated by the synchronized reset itself, so that the first cycle
-  // after reset release already accepts a launch.
-  always_comb begin
-    ws_cta_launch_ready_x = 1'b0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (int'(cta_ws_launch_x.warp) == w) begin
-        ws_cta_launch_ready_x = rst_n && warp_free_x[w];
-      end
+  // Ready is a single bit picked by the named slot, gated by the synchronized
+  // reset so that the first cycle after reset release already accepts a
+  // launch. A slot whose registered launch is not yet applied is still FREE
+  // and is masked here.
+  assign launch_open_x         = warp_free_x & ~launch_onehot_x;
+  assign ws_cta_launch_ready_x = rst_n && launch_open_x[cta_ws_launch_x.warp];
+  assign launch_fire_x         = cta_ws_launch_valid_x && ws_cta_launch_ready_x;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_valid_q <= 1'b0;
+    end else begin
+      launch_valid_q <= launch_fire_x;
     end
   end
 
-  assign launch_fire_x     = cta_ws_launch_valid_x && ws_cta_launch_ready_x;
-  assign wc_launch_valid_x = launch_fire_x;
-  assign wc_launch_x       = cta_ws_launch_x;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      launch_onehot_x[w] = launch_fire_x && int'(cta_ws_launch_x.warp) == w;
+  // The record is only read under launch_valid_q
+  always_ff @(posedge clk) begin
+    if (cta_ws_launch_valid_x) begin
+      launch_q <= cta_ws_launch_x;
     end
   end
+
+  // Launch applied one cycle after it is taken
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      launch_onehot_x[w] = launch_valid_q && int'(launch_q.warp) == w;
+    end
+  end
+
+  assign wc_launch_valid_x = launch_valid_q;
+  assign wc_launch_x       = launch_q;
 
   // ==========================================================================
   // Barrier arrivals and warp end events
   // ==========================================================================
 
-  // Arrivals count only for ACTIVE warps
-  always_comb begin
-    for (int s = 0; s < NUM_SCHED; s++) begin
-      arrival_valid_x[s] = 1'b0;
-      arrival_cta_x[s]   = '0;
-      for (int w = 0; w < NUM_WARPS; w++) begin
-        if (int'(sch_wc_bar_warp_i[s]) == w) begin
-          arrival_valid_x[s] = sch_wc_bar_valid_i[s] && warp_active_x[w];
-          arrival_cta_x[s]   = cta_q[w];
-        end
-      end
+  // Arrivals count only for ACTIVE warps. They are registered on entry and
+  // counted one cycle later, while the warp itself leaves ACTIVE at once
+  // (see the warp table), so it never runs past its BAR before the count.
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_arrival
+    assign arrival_valid_d[s] = sch_wc_bar_valid_i[s] && warp_active_x[sch_wc_bar_warp_i[s]];
+    assign arrival_cta_x[s]   = cta_q[arrival_warp_q[s]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_valid_q <= '0;
+      arrival_warp_q  <= '0;
+    end else begin
+      arrival_valid_q <= arrival_valid_d;
+      arrival_warp_q  <= sch_wc_bar_warp_i;
     end
   end
 
@@ -214,26 +263,26 @@ module yws_warp_ctrl
   // single increment. Retire takes one per cycle as well.
   assign drain_ready_x = warp_drain_x & ~oc_wc_cu_held_x & ~sb_wc_pending_x & ~ib_wc_fetch_busy_x;
 
-  always_comb begin
-    logic found;
-    found          = 1'b0;
-    drain_select_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      drain_select_x[w] = drain_ready_x[w] && !found;
-      found             = found || drain_ready_x[w];
+  yws_lowest_set #(
+      .N(NUM_WARPS)
+  ) u_drain_select (
+      .set_request_x(drain_ready_x),
+      .set_lowest_x (drain_select_x),
+      .set_any_x    (drain_fire_x)
+  );
+
+  assign drain_cta_x = onehot_record(drain_select_x, warp_record_x).cta;
+
+  // The finish is counted one cycle after the warp enters REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_valid_q <= 1'b0;
+      finish_cta_q   <= '0;
+    end else begin
+      finish_valid_q <= drain_fire_x;
+      finish_cta_q   <= drain_cta_x;
     end
   end
-
-  always_comb begin
-    drain_cta_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (drain_select_x[w]) begin
-        drain_cta_x = cta_q[w];
-      end
-    end
-  end
-
-  assign drain_fire_x  = |drain_ready_x;
 
   // ==========================================================================
   // CTA slots
@@ -264,18 +313,18 @@ module yws_warp_ctrl
                               barrier_sum == CTA_SUM_W'(cta_warps_q[c]);
 
     // Per-slot events
-    assign launch_hit = launch_fire_x && int'(cta_ws_launch_x.cta) == c;
+    assign launch_hit = launch_valid_q && int'(launch_q.cta) == c;
     assign retire_inc = retire_fire_x && int'(retire_q.cta) == c;
-    assign finish_inc = drain_fire_x && int'(drain_cta_x) == c;
+    assign finish_inc = finish_valid_q && int'(finish_cta_q) == c;
     assign last_retire = retire_inc && (cta_retired_q[c] + 1'b1) == cta_warps_q[c];
 
-    // A launch in the cycle of the last retire opens a new CTA in the slot
+    // A launch applied in the cycle of the last retire opens a new CTA
     assign launch_open = launch_hit && (!cta_busy_q[c] || last_retire);
 
     always_comb begin
       arrival_count = '0;
       for (int s = 0; s < NUM_SCHED; s++) begin
-        if (arrival_valid_x[s] && int'(arrival_cta_x[s]) == c) begin
+        if (arrival_valid_q[s] && int'(arrival_cta_x[s]) == c) begin
           arrival_count = arrival_count + 1'b1;
         end
       end
@@ -310,7 +359,7 @@ module yws_warp_ctrl
       if (!rst_n) begin
         cta_warps_q[c] <= '0;
       end else if (launch_open) begin
-        cta_warps_q[c] <= cta_ws_launch_x.cta_warps;
+        cta_warps_q[c] <= launch_q.cta_warps;
       end
     end
 
@@ -387,14 +436,14 @@ module yws_warp_ctrl
         cta_q[w]       <= '0;
         reg_count_q[w] <= '0;
       end else if (launch_onehot_x[w]) begin
-        cta_q[w]       <= cta_ws_launch_x.cta;
-        reg_count_q[w] <= cta_ws_launch_x.reg_count;
+        cta_q[w]       <= launch_q.cta;
+        reg_count_q[w] <= launch_q.reg_count;
       end
     end
 
     always_ff @(posedge clk) begin
       if (launch_onehot_x[w]) begin
-        reg_base_q[w] <= cta_ws_launch_x.reg_base;
+        reg_base_q[w] <= launch_q.reg_base;
       end
     end
 
@@ -428,27 +477,17 @@ module yws_warp_ctrl
   // log record is read from its table entry.
   assign retire_candidate_x = warp_report_x & ~log_pending_q & ~retire_onehot_q;
 
-  always_comb begin
-    logic found;
-    found           = 1'b0;
-    retire_select_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      retire_select_x[w] = retire_candidate_x[w] && !found;
-      found              = found || retire_candidate_x[w];
-    end
-  end
+  logic retire_any_x;
 
-  always_comb begin
-    retire_next_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (retire_select_x[w]) begin
-        retire_next_x.warp   = warp_t'(w);
-        retire_next_x.cta    = cta_q[w];
-        retire_next_x.status = status_q[w];
-        retire_next_x.pc     = end_pc_q[w];
-      end
-    end
-  end
+  yws_lowest_set #(
+      .N(NUM_WARPS)
+  ) u_retire_select (
+      .set_request_x(retire_candidate_x),
+      .set_lowest_x (retire_select_x),
+      .set_any_x    (retire_any_x)
+  );
+
+  assign retire_next_x = onehot_record(retire_select_x, warp_record_x);
 
   logic retire_load_en;
 
@@ -459,7 +498,7 @@ module yws_warp_ctrl
       retire_valid_q  <= 1'b0;
       retire_onehot_q <= '0;
     end else if (retire_load_en) begin
-      retire_valid_q  <= |retire_candidate_x;
+      retire_valid_q  <= retire_any_x;
       retire_onehot_q <= retire_select_x;
     end
   end
@@ -477,31 +516,17 @@ module yws_warp_ctrl
   // Fault log
   // ==========================================================================
 
-  always_comb begin
-    logic found;
-    found        = 1'b0;
-    log_select_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      log_select_x[w] = log_pending_q[w] && !found;
-      found           = found || log_pending_q[w];
-    end
-  end
-
-  always_comb begin
-    log_next_x = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (log_select_x[w]) begin
-        log_next_x.warp   = warp_t'(w);
-        log_next_x.cta    = cta_q[w];
-        log_next_x.status = status_q[w];
-        log_next_x.pc     = end_pc_q[w];
-      end
-    end
-  end
-
   logic log_load_en;
 
-  assign log_load_en = |log_pending_q;
+  yws_lowest_set #(
+      .N(NUM_WARPS)
+  ) u_log_select (
+      .set_request_x(log_pending_q),
+      .set_lowest_x (log_select_x),
+      .set_any_x    (log_load_en)
+  );
+
+  assign log_next_x = onehot_record(log_select_x, warp_record_x);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

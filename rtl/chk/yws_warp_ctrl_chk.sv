@@ -4,7 +4,9 @@
 
 module yws_warp_ctrl_chk
   import yws_pkg::*;
-(
+#(
+    parameter int NUM_SCHED = 1
+) (
     input logic clk,
     // Reset is read by disable iff as well as by the async flops of the unit
     /* verilator lint_off SYNCASYNCNET */
@@ -20,30 +22,35 @@ module yws_warp_ctrl_chk
     input retire_t ws_cta_retire_x,
 
     // Internal state
-    input logic                  launch_fire_x,
-    input logic  [NUM_WARPS-1:0] warp_free_x,
-    input logic  [NUM_WARPS-1:0] warp_active_x,
-    input logic  [NUM_WARPS-1:0] warp_barrier_x,
-    input logic  [NUM_WARPS-1:0] warp_drain_x,
-    input logic  [NUM_WARPS-1:0] warp_report_x,
-    input logic  [NUM_WARPS-1:0] bar_hit_x,
-    input logic  [NUM_WARPS-1:0] end_hit_x,
-    input warp_t                 cta_warps_q   [CTA_SLOTS],
-    input warp_t                 cta_arrivals_q[CTA_SLOTS],
-    input warp_t                 cta_finished_q[CTA_SLOTS],
-    input warp_t                 cta_retired_q [CTA_SLOTS]
+    input logic                    launch_fire_x,
+    input logic                    launch_valid_q,
+    input launch_t                 launch_q,
+    input logic    [NUM_SCHED-1:0] sch_wc_bar_valid_i,
+    input logic    [NUM_SCHED-1:0] arrival_valid_q,
+    input warp_t   [NUM_SCHED-1:0] arrival_warp_q,
+    input logic    [NUM_WARPS-1:0] warp_free_x,
+    input logic    [NUM_WARPS-1:0] warp_active_x,
+    input logic    [NUM_WARPS-1:0] warp_barrier_x,
+    input logic    [NUM_WARPS-1:0] warp_drain_x,
+    input logic    [NUM_WARPS-1:0] warp_report_x,
+    input logic    [NUM_WARPS-1:0] bar_hit_x,
+    input logic    [NUM_WARPS-1:0] end_hit_x,
+    input warp_t                   cta_warps_q       [CTA_SLOTS],
+    input warp_t                   cta_arrivals_q    [CTA_SLOTS],
+    input warp_t                   cta_finished_q    [CTA_SLOTS],
+    input warp_t                   cta_retired_q     [CTA_SLOTS]
 );
 
   // ==========================================================================
   // Launch and retire handshakes
   // ==========================================================================
 
-  logic [NUM_WARPS-1:0] launch_onehot_x;
+  logic [NUM_WARPS-1:0] named_onehot_x;
   logic [NUM_WARPS-1:0] retire_onehot_x;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      launch_onehot_x[w] = int'(cta_ws_launch_x.warp) == w;
+      named_onehot_x[w]  = int'(cta_ws_launch_x.warp) == w;
       retire_onehot_x[w] = int'(ws_cta_retire_x.warp) == w;
     end
   end
@@ -69,8 +76,24 @@ module yws_warp_ctrl_chk
 
   a_launch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    launch_fire_x |-> (launch_onehot_x & ~warp_free_x) == '0)
+    launch_fire_x |-> (named_onehot_x & ~warp_free_x) == '0)
   else $error("warp_ctrl: launch into a warp that is not FREE");
+
+  a_launch_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_fire_x |-> !(launch_valid_q && launch_q.warp == cta_ws_launch_x.warp))
+  else $error("warp_ctrl: launch taken for a warp whose registered launch is pending");
+
+  a_launch_apply_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_valid_q |-> warp_free_x[launch_q.warp])
+  else $error("warp_ctrl: registered launch applied to a warp that is not FREE");
+
+  a_launch_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_valid_q |=> warp_active_x[$past(
+      launch_q.warp
+  )])
+  else $error("warp_ctrl: registered launch did not make its warp ACTIVE");
 
   a_retire_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,6 +125,35 @@ module yws_warp_ctrl_chk
   else $error("warp_ctrl: barrier arrival and warp end in one cycle");
 
   // ==========================================================================
+  // Barrier arrivals
+  // ==========================================================================
+
+  // The scheduler lets go of a warp that issued BAR once the warp is not
+  // ACTIVE, so every arrival must leave its warp out of ACTIVE for at least
+  // one cycle, including the arrival that completes the barrier. The warp
+  // leaves ACTIVE the cycle after its BAR and is still waiting in the cycle
+  // its count first reaches the release check.
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_arrival
+    a_arrival_leaves_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_valid_q[s] |-> warp_barrier_x[arrival_warp_q[s]])
+    else $error("warp_ctrl: counted arrival of a warp that is not in BARRIER");
+
+    a_arrival_waits_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_valid_q[s] |=> warp_barrier_x[$past(
+        arrival_warp_q[s]
+    )])
+    else $error("warp_ctrl: warp released in the cycle its arrival was counted");
+
+    a_arrival_from_bar :
+    assert property (@(posedge clk) disable iff (!rst_n) arrival_valid_q[s] |-> $past(
+        sch_wc_bar_valid_i[s]
+    ))
+    else $error("warp_ctrl: arrival counted without a BAR");
+  end
+
+  // ==========================================================================
   // Warp states
   // ==========================================================================
 
@@ -111,6 +163,11 @@ module yws_warp_ctrl_chk
         {warp_free_x[w], warp_active_x[w], warp_barrier_x[w], warp_drain_x[w], warp_report_x[w]}
     ))
     else $error("warp_ctrl: warp %0d has no legal state", w);
+
+    a_bar_leaves_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bar_hit_x[w] && warp_active_x[w] |=> warp_barrier_x[w])
+    else $error("warp_ctrl: warp %0d still ACTIVE the cycle after its BAR", w);
 
     a_enter_active :
     assert property (@(posedge clk) disable iff (!rst_n) warp_active_x[w] && !$past(
@@ -175,4 +232,4 @@ module yws_warp_ctrl_chk
 
 endmodule
 
-bind yws_warp_ctrl yws_warp_ctrl_chk u_chk (.*);
+bind yws_warp_ctrl yws_warp_ctrl_chk #(.NUM_SCHED(NUM_SCHED)) u_chk (.*);

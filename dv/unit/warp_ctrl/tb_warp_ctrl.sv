@@ -106,6 +106,14 @@ module tb_warp_ctrl;
   int           m_finished        [CTA_SLOTS];
   int           m_retired         [CTA_SLOTS];
 
+  // Registered launch and events, applied or counted one cycle later
+  bit           m_launch_valid;
+  launch_t      m_launch;
+  bit           m_arrival_valid   [NUM_SCHED];
+  int           m_arrival_warp    [NUM_SCHED];
+  bit           m_finish_valid;
+  int           m_finish_cta;
+
   bit           retire_prev_valid;
   bit           retire_prev_fire;
   int           retire_prev_warp;
@@ -155,7 +163,19 @@ module tb_warp_ctrl;
     retire_prev_valid = 1'b0;
     retire_prev_fire  = 1'b0;
     retire_prev_warp  = -1;
+    m_launch_valid    = 1'b0;
+    m_launch          = '0;
+    m_finish_valid    = 1'b0;
+    m_finish_cta      = 0;
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      m_arrival_valid[s] = 1'b0;
+      m_arrival_warp[s]  = 0;
+    end
   endtask
+
+  function automatic bit launch_pending(input int w);
+    return m_launch_valid && int'(m_launch.warp) == w;
+  endfunction
 
   function automatic bit drain_clear(input int w);
     return !oc_wc_cu_held_x[w] && !sb_wc_pending_x[w] && !ib_wc_fetch_busy_x[w];
@@ -192,18 +212,23 @@ module tb_warp_ctrl;
     // Launch handshake
     if (cta_ws_launch_valid_x) begin
       w = int'(cta_ws_launch_x.warp);
-      if (ws_cta_launch_ready_x != (m_state[w] == M_FREE)) begin
-        fail(
-            $sformatf(
-            "launch ready %0b for warp %0d in state %s", ws_cta_launch_ready_x, w, m_state[w].name()
-            ));
+      if (ws_cta_launch_ready_x != (m_state[w] == M_FREE && !launch_pending(w))) begin
+        fail($sformatf(
+             "launch ready %0b for warp %0d in state %s, launch pending %0b",
+             ws_cta_launch_ready_x,
+             w,
+             m_state[w].name(),
+             launch_pending(
+                 w
+             )
+             ));
       end
     end
-    if (wc_launch_valid_x != (cta_ws_launch_valid_x && ws_cta_launch_ready_x)) begin
-      fail("wc_launch_valid_x is not the launch handshake");
+    if (wc_launch_valid_x != m_launch_valid) begin
+      fail("wc_launch_valid_x is not the launch taken in the previous cycle");
     end
-    if (wc_launch_valid_x && wc_launch_x != cta_ws_launch_x) begin
-      fail("wc_launch_x differs from the launch request");
+    if (wc_launch_valid_x && wc_launch_x != m_launch) begin
+      fail("wc_launch_x differs from the launch taken in the previous cycle");
     end
 
     // Retire record
@@ -313,6 +338,14 @@ module tb_warp_ctrl;
       if (release_c[k]) release_count++;
     end
 
+    // Arrivals and finishes registered in the previous cycle
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      if (m_arrival_valid[s]) n_arrivals[m_cta[m_arrival_warp[s]]]++;
+      m_arrival_valid[s] = 1'b0;
+    end
+    if (m_finish_valid) n_finished[m_finish_cta]++;
+    m_finish_valid = 1'b0;
+
     // Retire
     retire_fire = ws_cta_retire_valid_x && cta_ws_retire_ready_x;
     if (retire_fire) begin
@@ -332,8 +365,9 @@ module tb_warp_ctrl;
     // Drain to report
     for (int v = 0; v < NUM_WARPS; v++) begin
       if (u_dut.drain_select_x[v]) begin
-        n_state[v] = M_REPORT;
-        n_finished[m_cta[v]]++;
+        n_state[v]       = M_REPORT;
+        m_finish_valid   = 1'b1;
+        m_finish_cta     = m_cta[v];
         m_report_from[v] = int'(cycle) + 1;
       end
     end
@@ -348,8 +382,9 @@ module tb_warp_ctrl;
       if (sch_wc_bar_valid_i[s]) begin
         w = int'(sch_wc_bar_warp_i[s]);
         if (m_state[w] != M_ACTIVE) fail($sformatf("testbench sent BAR for warp %0d", w));
-        n_state[w] = M_BARRIER;
-        n_arrivals[m_cta[w]]++;
+        n_state[w]         = M_BARRIER;
+        m_arrival_valid[s] = 1'b1;
+        m_arrival_warp[s]  = w;
       end
     end
 
@@ -373,24 +408,30 @@ module tb_warp_ctrl;
       end
     end
 
-    // Launch
-    if (cta_ws_launch_valid_x && ws_cta_launch_ready_x) begin
-      w              = int'(cta_ws_launch_x.warp);
-      c              = int'(cta_ws_launch_x.cta);
+    // Launch taken in the previous cycle
+    if (m_launch_valid) begin
+      w              = int'(m_launch.warp);
+      c              = int'(m_launch.cta);
       n_state[w]     = M_ACTIVE;
       m_cta[w]       = c;
-      m_reg_base[w]  = int'(cta_ws_launch_x.reg_base);
-      m_reg_count[w] = int'(cta_ws_launch_x.reg_count);
-      launch_count++;
-      launch_taken = 1'b1;
+      m_reg_base[w]  = int'(m_launch.reg_base);
+      m_reg_count[w] = int'(m_launch.reg_count);
       if (!m_busy[c] || last_c[c]) begin
         n_busy[c]     = 1'b1;
-        n_warps[c]    = int'(cta_ws_launch_x.cta_warps);
+        n_warps[c]    = int'(m_launch.cta_warps);
         n_arrivals[c] = 0;
         n_finished[c] = 0;
         n_retired[c]  = 0;
         last_c[c]     = 1'b0;
       end
+    end
+
+    // Launch taken now
+    m_launch_valid = cta_ws_launch_valid_x && ws_cta_launch_ready_x;
+    if (m_launch_valid) begin
+      m_launch = cta_ws_launch_x;
+      launch_count++;
+      launch_taken = 1'b1;
     end
 
     // Slot idles
@@ -469,15 +510,16 @@ module tb_warp_ctrl;
     clear_events();
     for (int w = 0; w < NUM_WARPS; w++) used[w] = 1'b0;
 
-    // Launch port
+    // Launch port, the next launch sometimes right behind a taken one
     if (cta_ws_launch_valid_x && launch_taken) begin
       cta_ws_launch_valid_x = 1'b0;
     end
-    launch_taken = 1'b0;
-    if (!cta_ws_launch_valid_x && launch_queue.size() > 0 && ($urandom % 4) == 0) begin
+    if (!cta_ws_launch_valid_x && launch_queue.size() > 0 &&
+        (($urandom % 4) == 0 || (launch_taken && ($urandom % 2) == 0))) begin
       cta_ws_launch_x       = launch_queue.pop_front();
       cta_ws_launch_valid_x = 1'b1;
     end
+    launch_taken = 1'b0;
     if (creating && launch_queue.size() < 6 && ($urandom % 8) == 0) create_cta();
 
     // Scheduler and stack events
@@ -565,6 +607,7 @@ module tb_warp_ctrl;
     end
     step();
     cta_ws_launch_valid_x = 1'b0;
+    step();
   endtask
 
   task automatic bar(input int warp);
@@ -814,6 +857,7 @@ module tb_warp_ctrl;
     cta_ws_launch_valid_x     = 1'b1;
     step();
     cta_ws_launch_valid_x = 1'b0;
+    step();
     #1;
     if (!m_busy[9] || m_warps[9] != 2) fail("launch at last retire: slot not reopened");
     launch(7, 9, 2);
@@ -825,6 +869,246 @@ module tb_warp_ctrl;
     finish(7, STATUS_EXIT, 32'h9);
     wait_free(6);
     wait_free(7);
+  endtask
+
+  // Present a launch record without waiting for it to be taken
+  task automatic present_launch(input int warp, input int cta, input int cta_warps);
+    cta_ws_launch_x.warp      = warp_t'(warp);
+    cta_ws_launch_x.cta       = cta_t'(cta);
+    cta_ws_launch_x.cta_warps = warp_t'(cta_warps);
+    cta_ws_launch_x.pc        = pc_t'(32'h40 * warp + 4);
+    cta_ws_launch_x.mask      = mask_t'(32'h1 << (warp % NUM_LANES));
+    cta_ws_launch_x.reg_base  = row_t'(3 * warp);
+    cta_ws_launch_x.reg_count = reg_count_t'(warp + 1);
+    cta_ws_launch_valid_x     = 1'b1;
+  endtask
+
+  task automatic expect_ready(input bit ready, input string what);
+    #1;
+    if (ws_cta_launch_ready_x != ready) begin
+      fail($sformatf("%s: launch ready %0b, expected %0b", what, ws_cta_launch_ready_x, ready));
+    end
+  endtask
+
+  task automatic test_launch_back_to_back();
+    $display("directed: launches in consecutive cycles");
+    cta_ws_retire_ready_x = 1'b1;
+
+    // Different warps in consecutive cycles
+    present_launch(34, 10, 2);
+    expect_ready(1'b1, "first launch");
+    step();
+    present_launch(35, 10, 2);
+    expect_ready(1'b1, "second warp while the first launch is pending");
+    if (!wc_launch_valid_x || wc_launch_x.warp != warp_t'(34)) begin
+      fail("first launch not passed on in the cycle after it was taken");
+    end
+    expect_state(34, M_FREE, "first launch not yet applied");
+    step();
+
+    // The same warp again while its launch is pending, then while ACTIVE.
+    // The request is held, as the handshake requires, until the warp retires.
+    present_launch(35, 11, 1);
+    expect_ready(1'b0, "same warp while its launch is pending");
+    if (!wc_launch_valid_x || wc_launch_x.warp != warp_t'(35)) begin
+      fail("second launch not passed on in the cycle after it was taken");
+    end
+    expect_state(34, M_ACTIVE, "first launch applied");
+    step();
+    expect_ready(1'b0, "same warp once ACTIVE");
+    if (wc_launch_valid_x) fail("a refused launch was passed on");
+    expect_state(35, M_ACTIVE, "second launch applied");
+    step();
+    if (!m_busy[10] || m_warps[10] != 2 || u_dut.cta_warps_q[10] != warp_t'(2)) begin
+      fail("back-to-back launches did not open one CTA of two warps");
+    end
+    if (wc_reg_base_x[35] != row_t'(105) || wc_reg_count_x[35] != reg_count_t'(36)) begin
+      fail("second launch table fields");
+    end
+
+    // The held launch is taken once the warp has retired
+    bar(34);
+    bar(35);
+    wait_state(34, M_ACTIVE);
+    finish(34, STATUS_EXIT, 32'h34);
+    finish(35, STATUS_EXIT, 32'h35);
+    wait_free(35);
+    expect_ready(1'b1, "held launch once the warp is free");
+    step();
+    cta_ws_launch_valid_x = 1'b0;
+    step();
+    expect_state(35, M_ACTIVE, "held launch applied");
+    if (m_cta[35] != 11 || !m_busy[11]) fail("held launch opened the wrong CTA");
+    finish(35, STATUS_EXIT, 32'h36);
+    wait_free(34);
+    wait_free(35);
+  endtask
+
+  task automatic test_release_arrival_finish();
+    int releases;
+    $display("directed: barrier completed by an arrival and a finish together");
+    cta_ws_retire_ready_x = 1'b1;
+    launch(37, 12, 3);
+    launch(38, 12, 3);
+    launch(39, 12, 3);
+    launch(41, 13, 2);
+    launch(42, 13, 2);
+    bar(37);
+    step(3);
+
+    // Arrival of 38 and finish of 39 in one cycle complete slot 12, while
+    // slot 13 sees an arrival and a finish in the same cycle too
+    releases                            = release_count;
+    sch_wc_bar_valid_i[38%NUM_SCHED]    = 1'b1;
+    sch_wc_bar_warp_i[38%NUM_SCHED]     = warp_t'(38);
+    rs_wc_finish_valid_x[39%NUM_SCHED]  = 1'b1;
+    rs_wc_finish_x[39%NUM_SCHED].warp   = warp_t'(39);
+    rs_wc_finish_x[39%NUM_SCHED].status = STATUS_EXIT;
+    rs_wc_finish_x[39%NUM_SCHED].pc     = pc_t'(32'h39);
+    sch_wc_fault_valid_x[42%NUM_SCHED]  = 1'b1;
+    sch_wc_fault_x[42%NUM_SCHED].warp   = warp_t'(42);
+    sch_wc_fault_x[42%NUM_SCHED].status = STATUS_REG_RANGE;
+    sch_wc_fault_x[42%NUM_SCHED].pc     = pc_t'(32'h42);
+    if (41 % NUM_SCHED != 38 % NUM_SCHED) begin
+      sch_wc_bar_valid_i[41%NUM_SCHED] = 1'b1;
+      sch_wc_bar_warp_i[41%NUM_SCHED]  = warp_t'(41);
+    end
+    step();
+    if (41 % NUM_SCHED == 38 % NUM_SCHED) bar(41);
+    wait_state(38, M_ACTIVE);
+    expect_state(37, M_ACTIVE, "arrival and finish, first warp");
+    wait_state(41, M_ACTIVE);
+    if (release_count < releases + 2) fail("arrival and finish: a barrier was not released");
+
+    // Arrival and finish counts landing in one cycle
+    launch(43, 14, 3);
+    launch(44, 14, 3);
+    launch(45, 14, 3);
+    bar(43);
+    step(2);
+    finish(45, STATUS_EXIT, 32'h45);
+    bar(44);
+    for (int k = 0; k < 4 && u_dut.cta_arrivals_q[14] != warp_t'(2); k++) step();
+    if (u_dut.cta_finished_q[14] != warp_t'(1)) fail("arrival and finish counts not in one cycle");
+    wait_state(43, M_ACTIVE);
+    expect_state(44, M_ACTIVE, "counts in one cycle");
+
+    // The next barrier counts the finished warps again
+    bar(37);
+    bar(38);
+    wait_state(37, M_ACTIVE);
+    expect_state(38, M_ACTIVE, "second barrier of slot 12");
+    for (int w = 37; w < 46; w++) begin
+      if (w != 39 && w != 40 && w != 42 && w != 45) finish(w, STATUS_EXIT, 32'h100 + w);
+    end
+    for (int w = 37; w < 46; w++) begin
+      if (w != 40) wait_free(w);
+    end
+  endtask
+
+  task automatic test_retire_with_pending_launch();
+    $display("directed: retire while a launch is pending");
+    cta_ws_retire_ready_x = 1'b0;
+    launch(46, 15, 1);
+    finish(46, STATUS_EXIT, 32'h46);
+    while (!(ws_cta_retire_valid_x && ws_cta_retire_x.warp == warp_t'(46))) step();
+
+    // Launch into slot 15 taken one cycle before its last retire, so the
+    // launch is applied in the retire cycle and opens a new CTA
+    present_launch(47, 15, 2);
+    expect_ready(1'b1, "launch before the last retire");
+    step();
+    cta_ws_launch_valid_x = 1'b0;
+    cta_ws_retire_ready_x = 1'b1;
+    if (!wc_launch_valid_x) fail("pending launch not passed on");
+    step();
+    cta_ws_retire_ready_x = 1'b0;
+    expect_state(46, M_FREE, "retire with a pending launch");
+    expect_state(47, M_ACTIVE, "retire with a pending launch");
+    if (!m_busy[15] || m_warps[15] != 2 || u_dut.cta_warps_q[15] != warp_t'(2) ||
+        u_dut.cta_retired_q[15] != '0) begin
+      fail("launch applied with the last retire did not open a new CTA");
+    end
+
+    // The retired warp is launched again in the next cycle
+    present_launch(46, 15, 2);
+    expect_ready(1'b1, "relaunch right after the retire");
+    step();
+    cta_ws_launch_valid_x = 1'b0;
+    step();
+    expect_state(46, M_ACTIVE, "relaunch right after the retire");
+
+    // Retire of another CTA while a launch is pending
+    launch(0, 1, 1);
+    finish(0, STATUS_EXIT, 32'h0);
+    while (!(ws_cta_retire_valid_x && ws_cta_retire_x.warp == warp_t'(0))) step();
+    present_launch(1, 1, 1);
+    step();
+    cta_ws_launch_valid_x = 1'b0;
+    cta_ws_retire_ready_x = 1'b1;
+    step();
+    expect_state(0, M_FREE, "unrelated retire");
+    expect_state(1, M_ACTIVE, "unrelated retire");
+    finish(1, STATUS_EXIT, 32'h1);
+
+    // The new CTA of slot 15 waits for both warps at its barrier
+    bar(47);
+    step(4);
+    expect_state(47, M_BARRIER, "new CTA waits for its second warp");
+    bar(46);
+    wait_state(47, M_ACTIVE);
+    finish(46, STATUS_EXIT, 32'h146);
+    finish(47, STATUS_EXIT, 32'h147);
+    wait_free(46);
+    wait_free(47);
+    wait_free(1);
+  endtask
+
+  task automatic test_reset_pending_launch();
+    int live;
+    $display("directed: reset with a registered launch pending");
+    launch(24, 11, 2);
+    bar(24);
+    present_launch(25, 11, 2);
+    expect_ready(1'b1, "launch before reset");
+    step();
+    if (!wc_launch_valid_x) fail("launch before reset not registered");
+
+    // Everything live is dropped by the reset, the pending launch included
+    live = 0;
+    for (int w = 0; w < NUM_WARPS; w++) live += int'(m_state[w] != M_FREE);
+    live += int'(m_launch_valid);
+    rst_n                 = 1'b0;
+    cta_ws_launch_valid_x = 1'b0;
+    cta_ws_retire_ready_x = 1'b0;
+    #1;
+    if (wc_launch_valid_x || ws_cta_launch_ready_x || ws_cta_retire_valid_x) begin
+      fail("launch or retire active in reset");
+    end
+    model_reset();
+    launch_count -= live;
+    step(3);
+    present_launch(25, 11, 2);
+    rst_n = 1'b1;
+    expect_ready(1'b1, "first cycle after reset");
+    if (wc_launch_valid_x || wc_active_x != '0 || wc_fetch_enable_x != '0) begin
+      fail("state left over from before the reset");
+    end
+    step();
+    cta_ws_launch_valid_x = 1'b0;
+    step();
+    expect_state(25, M_ACTIVE, "launch in the first cycle after reset");
+    expect_state(24, M_FREE, "warp live before the reset");
+    if (!m_busy[11] || u_dut.cta_arrivals_q[11] != '0) fail("slot 11 after reset");
+    launch(24, 11, 2);
+    bar(25);
+    bar(24);
+    wait_state(25, M_ACTIVE);
+    finish(24, STATUS_EXIT, 32'h24);
+    finish(25, STATUS_EXIT, 32'h25);
+    cta_ws_retire_ready_x = 1'b1;
+    wait_free(24);
+    wait_free(25);
   endtask
 
   // ==========================================================================
@@ -905,6 +1189,10 @@ module tb_warp_ctrl;
     test_held_unit();
     test_retire_order();
     test_launch_at_last_retire();
+    test_launch_back_to_back();
+    test_release_arrival_finish();
+    test_retire_with_pending_launch();
+    test_reset_pending_launch();
 
     run_random(1);
     run_random(7);
