@@ -140,7 +140,6 @@ module yws_csr
   logic                           fault_clear;
 
   logic                           count_enable_q;
-  event_t      [NUM_COUNTERS-1:0] event_q;
   reg_word_t   [NUM_COUNTERS-1:0] counter_q;
   reg_word_t                      fault_count_q;
   fault_info_t                    fault_info_q;
@@ -203,61 +202,85 @@ module yws_csr
   // Performance counters
   // ==========================================================================
 
-  event_t [NUM_COUNTERS-1:0] event_d;
-  event_t                    replay_sum;
-  logic                      issue_second;
-  event_t                    held_second;
+  // Event inputs are registered as they arrive, with no logic in front, and
+  // the enable and clear of their own cycle travel with them. A counter
+  // therefore still shows an event two cycles after it happens.
+  typedef struct packed {
+    logic [NUM_SCHED-1:0]              issue;
+    event_t                            collecting;
+    event_t                            collected;
+    event_t                            conflict;
+    logic [NUM_SCHED-1:0]              replay;
+    logic [NUM_SCHED-1:0][EVENT_W-1:0] held;
+  } event_in_t;
+
+  event_in_t                    event_in_d;
+  event_in_t                    event_in_q;
+  logic                         count_on_q;
+  event_t    [NUM_COUNTERS-1:0] event_x;
+  event_t                       replay_sum;
+  logic                         issue_second;
+  event_t                       held_second;
+
+  assign event_in_d = '{
+          issue: sch_cr_issue_i,
+          collecting: oc_cr_collecting_x,
+          collected: oc_cr_collected_x,
+          conflict: oc_cr_conflict_x,
+          replay: oc_cr_replay_x,
+          held: oc_cr_held_x
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_in_q <= '0;
+      count_on_q <= 1'b0;
+    end else begin
+      event_in_q <= event_in_d;
+      count_on_q <= count_enable_q && !count_clear;
+    end
+  end
 
   always_comb begin
     replay_sum = '0;
     for (int s = 0; s < NUM_SCHED; s++) begin
-      replay_sum += event_t'(oc_cr_replay_x[s]);
+      replay_sum += event_t'(event_in_q.replay[s]);
     end
   end
 
   if (NUM_SCHED > 1) begin : g_second
-    assign issue_second = sch_cr_issue_i[1];
-    assign held_second  = oc_cr_held_x[1];
+    assign issue_second = event_in_q.issue[1];
+    assign held_second  = event_in_q.held[1];
   end else begin : g_single
     assign issue_second = 1'b0;
     assign held_second  = '0;
   end
 
   always_comb begin
-    event_d = '0;
-    if (count_enable_q) begin
-      event_d[CNT_CYCLES]         = event_t'(1);
-      event_d[CNT_ISSUED0]        = event_t'(sch_cr_issue_i[0]);
-      event_d[CNT_ISSUED1]        = event_t'(issue_second);
-      event_d[CNT_COLLECT_SUM]    = oc_cr_collecting_x;
-      event_d[CNT_COLLECT_COUNT]  = oc_cr_collected_x;
-      event_d[CNT_BANK_CONFLICTS] = oc_cr_conflict_x;
-      event_d[CNT_REPLAYS]        = replay_sum;
-      event_d[CNT_UNITS_HELD0]    = oc_cr_held_x[0];
-      event_d[CNT_UNITS_HELD1]    = held_second;
-    end
-  end
-
-  // Events are registered before the add to keep the collector outputs off
-  // the 32-bit carry chain. A counter shows an event two cycles later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_q <= '0;
-    end else begin
-      event_q <= count_clear ? '0 : event_d;
+    event_x = '0;
+    if (count_on_q) begin
+      event_x[CNT_CYCLES]         = event_t'(1);
+      event_x[CNT_ISSUED0]        = event_t'(event_in_q.issue[0]);
+      event_x[CNT_ISSUED1]        = event_t'(issue_second);
+      event_x[CNT_COLLECT_SUM]    = event_in_q.collecting;
+      event_x[CNT_COLLECT_COUNT]  = event_in_q.collected;
+      event_x[CNT_BANK_CONFLICTS] = event_in_q.conflict;
+      event_x[CNT_REPLAYS]        = replay_sum;
+      event_x[CNT_UNITS_HELD0]    = event_in_q.held[0];
+      event_x[CNT_UNITS_HELD1]    = held_second;
     end
   end
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     logic counter_en;
 
-    assign counter_en = count_clear || (event_q[i] != '0);
+    assign counter_en = count_clear || (event_x[i] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[i] <= '0;
       end else if (counter_en) begin
-        counter_q[i] <= count_clear ? '0 : counter_q[i] + reg_word_t'(event_q[i]);
+        counter_q[i] <= count_clear ? '0 : counter_q[i] + reg_word_t'(event_x[i]);
       end
     end
   end
@@ -304,7 +327,13 @@ module yws_csr
   // Protocol errors
   // ==========================================================================
 
-  // When both sources report in one cycle the collector kind is kept
+  // Reports are registered on entry, and the fault clear is delayed with them
+  // so that a report in the cycle of a clear is still kept. When both sources
+  // report in one cycle the collector kind is kept.
+  logic                         perr_oc_valid_q;
+  perr_e                        perr_oc_kind_q;
+  logic                         perr_wb_valid_q;
+  logic                         perr_clear_q;
   logic                         perr_valid;
   logic        [           1:0] perr_events;
   perr_count_t                  perr_count_base;
@@ -312,17 +341,31 @@ module yws_csr
   logic                         perr_log_en;
   perr_info_t                   perr_info_d;
 
-  assign perr_valid      = oc_cr_perr_valid_x || wb_cr_perr_valid_x;
-  assign perr_events     = 2'(oc_cr_perr_valid_x) + 2'(wb_cr_perr_valid_x);
-  assign perr_count_base = fault_clear ? '0 : perr_info_q.count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perr_oc_valid_q <= 1'b0;
+      perr_oc_kind_q  <= PERR_WB_FREE_ENTRY;
+      perr_wb_valid_q <= 1'b0;
+      perr_clear_q    <= 1'b0;
+    end else begin
+      perr_oc_valid_q <= oc_cr_perr_valid_x;
+      perr_oc_kind_q  <= oc_cr_perr_x;
+      perr_wb_valid_q <= wb_cr_perr_valid_x;
+      perr_clear_q    <= fault_clear;
+    end
+  end
+
+  assign perr_valid      = perr_oc_valid_q || perr_wb_valid_q;
+  assign perr_events     = 2'(perr_oc_valid_q) + 2'(perr_wb_valid_q);
+  assign perr_count_base = perr_clear_q ? '0 : perr_info_q.count;
   assign perr_count_sum  = {1'b0, perr_count_base} + (PERR_COUNT_W + 1)'(perr_events);
-  assign perr_log_en     = perr_valid || fault_clear;
+  assign perr_log_en     = perr_valid || perr_clear_q;
 
   always_comb begin
     perr_info_d = '0;
     if (perr_valid) begin
       perr_info_d.valid = 1'b1;
-      perr_info_d.kind  = oc_cr_perr_valid_x ? oc_cr_perr_x : PERR_WB_FREE_ENTRY;
+      perr_info_d.kind  = perr_oc_valid_q ? perr_oc_kind_q : PERR_WB_FREE_ENTRY;
       perr_info_d.count = perr_count_sum[PERR_COUNT_W] ? '1 : perr_count_sum[PERR_COUNT_W-1:0];
     end
   end

@@ -2,7 +2,9 @@
 // yws_csr_chk.sv : APB protocol and log counter checks
 // ============================================================================
 
-module yws_csr_chk (
+module yws_csr_chk #(
+    parameter int NUM_COUNTERS = 9
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,8 +19,13 @@ module yws_csr_chk (
     input logic        ws_apb_pslverr_x,
 
     // Internal state
-    input logic        fault_clear,
-    input logic [31:0] fault_count_q
+    input logic                          fault_clear,
+    input logic [            31:0]       fault_count_q,
+    input logic                          count_clear,
+    input logic                          count_on_q,
+    input logic [NUM_COUNTERS-1:0][31:0] counter_q,
+    input logic                          perr_clear_q,
+    input logic [            31:0]       perr_info_q
 );
 
   logic apb_setup;
@@ -75,6 +82,25 @@ module yws_csr_chk (
     ((fault_count_q == '1) && !fault_clear) |=> (fault_count_q == '1))
   else $error("fault count wrapped");
 
+  a_perr_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((perr_info_q[15:0] == '1) && !perr_clear_q) |=> (perr_info_q[15:0] == '1))
+  else $error("protocol error count wrapped");
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  a_counters_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (!count_on_q && !count_clear) |=> $stable(
+      counter_q
+  ))
+  else $error("a counter moved while counting was off");
+
+  a_counters_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) count_clear |=> (counter_q == '0))
+  else $error("a counter was not cleared by COUNT_CLEAR");
+
 endmodule
 
-bind yws_csr yws_csr_chk u_chk (.*);
+bind yws_csr yws_csr_chk #(.NUM_COUNTERS(NUM_COUNTERS)) u_chk (.*);

@@ -97,6 +97,12 @@ module tb_csr
   logic   [15:0] model_perr_count;
   logic   [ 1:0] model_perr_kind;
   logic          model_perr_valid;
+
+  // Protocol error reports and the fault clear act one cycle later
+  logic          stage_perr_oc;
+  logic   [ 1:0] stage_perr_kind;
+  logic          stage_perr_wb;
+  logic          stage_perr_clear;
   longint        last_expected;
 
   // Stimulus knobs
@@ -125,6 +131,10 @@ module tb_csr
     model_perr_count  = '0;
     model_perr_kind   = '0;
     model_perr_valid  = 1'b0;
+    stage_perr_oc     = 1'b0;
+    stage_perr_kind   = '0;
+    stage_perr_wb     = 1'b0;
+    stage_perr_clear  = 1'b0;
   endfunction
 
   // Expected read data, or -1 in the upper word for an unmapped address
@@ -190,9 +200,6 @@ module tb_csr
         model_fault_count = '0;
         model_fault_info  = '0;
         model_fault_pc    = '0;
-        model_perr_count  = '0;
-        model_perr_kind   = '0;
-        model_perr_valid  = 1'b0;
       end
       if (wc_cr_fault_valid_x) begin
         if (model_fault_count != '1) model_fault_count++;
@@ -204,14 +211,23 @@ module tb_csr
         model_fault_pc = wc_cr_fault_x.pc;
       end
 
-      // Protocol errors
-      perr_events = int'(oc_cr_perr_valid_x) + int'(wb_cr_perr_valid_x);
+      // Protocol errors, from the reports and clear of the previous cycle
+      if (stage_perr_clear) begin
+        model_perr_count = '0;
+        model_perr_kind  = '0;
+        model_perr_valid = 1'b0;
+      end
+      perr_events = int'(stage_perr_oc) + int'(stage_perr_wb);
       if (perr_events != 0) begin
         model_perr_count = (int'(model_perr_count) + perr_events > 16'hFFFF) ? 16'hFFFF :
                            model_perr_count + 16'(perr_events);
-        model_perr_kind = oc_cr_perr_valid_x ? oc_cr_perr_x : PERR_WB_FREE_ENTRY;
+        model_perr_kind = stage_perr_oc ? stage_perr_kind : PERR_WB_FREE_ENTRY;
         model_perr_valid = 1'b1;
       end
+      stage_perr_oc    = oc_cr_perr_valid_x;
+      stage_perr_kind  = oc_cr_perr_x;
+      stage_perr_wb    = wb_cr_perr_valid_x;
+      stage_perr_clear = fault_clear;
     end else begin
       if (ws_apb_pready_x) $fatal(1, "PREADY high in reset");
       reset_model();
@@ -454,6 +470,32 @@ module tb_csr
     $display("PSLVERR: unmapped addresses and read-only writes refused");
   endtask
 
+  // One issue and one collecting sample, read straight from the counters
+  task automatic test_event_latency();
+    logic [31:0] issued;
+    logic [31:0] collecting;
+    events_enable = 1'b0;
+    repeat (3) @(negedge clk);
+    issued     = u_dut.counter_q[1];
+    collecting = u_dut.counter_q[3];
+    force sch_cr_issue_i[0] = 1'b1;
+    force oc_cr_collecting_x = 5'd7;
+    @(negedge clk);
+    release sch_cr_issue_i[0];
+    release oc_cr_collecting_x;
+    sch_cr_issue_i[0]  = 1'b0;
+    oc_cr_collecting_x = '0;
+    if (u_dut.counter_q[1] != issued || u_dut.counter_q[3] != collecting) begin
+      $fatal(1, "event reached a counter one cycle after it happened");
+    end
+    @(negedge clk);
+    if (u_dut.counter_q[1] != issued + 1 || u_dut.counter_q[3] != collecting + 7) begin
+      $fatal(1, "event not in the counters two cycles after it happened");
+    end
+    read_all("event latency");
+    $display("event latency: counters move two cycles after the event");
+  endtask
+
   task automatic test_reset_in_traffic();
     fault_percent = 10;
     perr_percent  = 10;
@@ -514,6 +556,7 @@ module tb_csr
     test_clear();
     test_fault_log();
     test_errors();
+    test_event_latency();
     test_reset_in_traffic();
 
     $display("TEST PASSED");
