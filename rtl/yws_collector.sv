@@ -17,13 +17,14 @@ module yws_collector
     input  logic   [NUM_SCHED-1:0] sch_oc_alloc_valid_i,
     input  issue_t [NUM_SCHED-1:0] sch_oc_alloc_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_available_i,
+    output logic   [NUM_SCHED-1:0] oc_sch_cu_spare_i,
     output logic   [NUM_WARPS-1:0] oc_cu_held_x,
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
-    // Register-file reads
-    output logic      [NUM_BANKS-1:0] oc_rf_read_valid_c1,
-    output row_t      [NUM_BANKS-1:0] oc_rf_read_row_c1,
-    input  row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c2,
+    // Register-file reads, registered requests in C2, data in C3
+    output logic      [NUM_BANKS-1:0] oc_rf_read_valid_c2,
+    output row_t      [NUM_BANKS-1:0] oc_rf_read_row_c2,
+    input  row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c3,
 
     // Bank sharing with writeback
     input  logic [NUM_BANKS-1:0] wb_oc_urgent_c1,
@@ -72,7 +73,6 @@ module yws_collector
   logic      [   NUM_CU-1:0][     NUM_PIPES:0]                unit_kind_x;
   logic      [   NUM_CU-1:0]                                  unit_ready_x;
   logic      [   NUM_CU-1:0]                                  unit_wait_x;
-  logic      [   NUM_CU-1:0]                                  unit_free_x;
   dispatch_t [   NUM_CU-1:0]                                  unit_payload_x;
   logic      [   NUM_CU-1:0]                                  unit_collecting_x;
   logic      [   NUM_CU-1:0]                                  unit_collected_x;
@@ -93,7 +93,13 @@ module yws_collector
   row_t      [   NUM_CU-1:0][     NUM_SRC-1:0]                unit_row_x;
   logic      [   NUM_CU-1:0][     NUM_SRC-1:0]                arb_grant_c1;
   logic      [NUM_BANKS-1:0]                                  arb_conflict_c1;
-  row_data_t [   NUM_CU-1:0][     NUM_SRC-1:0]                xbar_data_c2;
+  row_data_t [   NUM_CU-1:0][     NUM_SRC-1:0]                xbar_data_c3;
+
+  // Only the bound checker reads the operand fills and the units freed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [   NUM_CU-1:0]                                  unit_free_x;
+  logic      [   NUM_CU-1:0][     NUM_SRC-1:0]                unit_fill_c3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Dispatch ports
   logic      [NUM_SCHED-1:0][      NUM_CU-1:0]                port_unit_x;
@@ -160,10 +166,10 @@ module yws_collector
       .sch_oc_alloc_valid_i (sch_oc_alloc_valid_i),
       .sch_oc_alloc_i       (sch_oc_alloc_i),
       .oc_sch_cu_available_i(oc_sch_cu_available_i),
+      .oc_sch_cu_spare_i    (oc_sch_cu_spare_i),
       .wc_oc_reg_base_x     (wc_oc_reg_base_x),
       .unit_valid_x         (unit_valid_x),
       .unit_port_x          (unit_port_x),
-      .unit_free_x          (unit_free_x),
       .alloc_held_x         (alloc_held_x),
       .alloc_unit_x         (alloc_unit_x),
       .alloc_needed_x       (alloc_needed_x),
@@ -193,7 +199,8 @@ module yws_collector
       .unit_bank_x      (unit_bank_x),
       .unit_row_x       (unit_row_x),
       .arb_grant_c1     (arb_grant_c1),
-      .xbar_data_c2     (xbar_data_c2),
+      .xbar_data_c3     (xbar_data_c3),
+      .unit_fill_c3     (unit_fill_c3),
       .unit_move_x      (unit_move_x),
       .unit_release_x   (unit_release_x),
       .unit_replay_x    (unit_replay_x),
@@ -218,14 +225,16 @@ module yws_collector
       .NUM_BANKS(NUM_BANKS),
       .NUM_CU   (NUM_CU)
   ) u_bank_arb (
+      .clk                (clk),
+      .rst_n              (rst_n),
       .unit_pending_c1    (unit_pending_c1),
       .unit_bank_x        (unit_bank_x),
       .unit_row_x         (unit_row_x),
       .age_older_x        (age_older_x),
       .wb_oc_urgent_c1    (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1(oc_wb_read_grant_c1),
-      .oc_rf_read_valid_c1(oc_rf_read_valid_c1),
-      .oc_rf_read_row_c1  (oc_rf_read_row_c1),
+      .oc_rf_read_valid_c2(oc_rf_read_valid_c2),
+      .oc_rf_read_row_c2  (oc_rf_read_row_c2),
       .arb_grant_c1       (arb_grant_c1),
       .arb_conflict_c1    (arb_conflict_c1)
   );
@@ -234,9 +243,9 @@ module yws_collector
       .NUM_BANKS(NUM_BANKS),
       .NUM_CU   (NUM_CU)
   ) u_xbar (
-      .rf_oc_read_data_c2(rf_oc_read_data_c2),
+      .rf_oc_read_data_c3(rf_oc_read_data_c3),
       .unit_bank_x       (unit_bank_x),
-      .xbar_data_c2      (xbar_data_c2)
+      .xbar_data_c3      (xbar_data_c3)
   );
 
   // ==========================================================================
@@ -328,12 +337,21 @@ module yws_collector
   // Units held per warp
   // ==========================================================================
 
+  // Each unit decodes its warp once, and every warp ORs its column
+  logic [NUM_CU-1:0][NUM_WARPS-1:0] unit_warp_hot_x;
+
   always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      oc_cu_held_x[w] = 1'b0;
-      for (int u = 0; u < NUM_CU; u++) begin
-        oc_cu_held_x[w] = oc_cu_held_x[w] | (unit_valid_x[u] & (unit_warp_x[u] == warp_t'(w)));
+    for (int u = 0; u < NUM_CU; u++) begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        unit_warp_hot_x[u][w] = unit_valid_x[u] & (unit_warp_x[u] == warp_t'(w));
       end
+    end
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      logic [NUM_CU-1:0] holder;
+      for (int u = 0; u < NUM_CU; u++) begin
+        holder[u] = unit_warp_hot_x[u][w];
+      end
+      oc_cu_held_x[w] = |holder;
     end
   end
 
@@ -348,18 +366,19 @@ module yws_collector
   logic [4:0] conflict_x;
   logic [4:0] conflict_q;
 
-  always_comb begin
-    collecting_x = '0;
-    collected_x  = '0;
-    conflict_x   = '0;
-    for (int u = 0; u < NUM_CU; u++) begin
-      collecting_x = collecting_x + 5'(unit_collecting_x[u]);
-      collected_x  = collected_x + 5'(unit_collected_x[u]);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      conflict_x = conflict_x + 5'(arb_conflict_c1[b]);
-    end
-  end
+  // Counts of at most 16 events fit the five-bit counter inputs
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_count_t collecting_count_x;
+  lane_count_t collected_count_x;
+  lane_count_t conflict_count_x;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign collecting_count_x = popcount(mask_t'(unit_collecting_x));
+  assign collected_count_x  = popcount(mask_t'(unit_collected_x));
+  assign conflict_count_x   = popcount(mask_t'(arb_conflict_c1));
+  assign collecting_x       = 5'(collecting_count_x);
+  assign collected_x        = 5'(collected_count_x);
+  assign conflict_x         = 5'(conflict_count_x);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

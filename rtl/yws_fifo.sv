@@ -18,9 +18,11 @@ module yws_fifo #(
     // Read side
     input  logic             fifo_pop_x,
     output logic [WIDTH-1:0] fifo_head_data_x,
+    output logic [WIDTH-1:0] fifo_next_data_x,
 
     // Status
     output logic fifo_empty_x,
+    output logic fifo_multi_x,
     output logic fifo_full_x
 );
 
@@ -49,14 +51,19 @@ module yws_fifo #(
     end
   end
 
+  // Head and the entry behind it
+  logic [PTR_W-1:0] next_ptr_x;
+
+  assign next_ptr_x       = read_ptr_q + 1'b1;
   assign fifo_head_data_x = entry_q[read_ptr_q];
+  assign fifo_next_data_x = entry_q[next_ptr_x];
 
   // ==========================================================================
   // Pointers and count
   // ==========================================================================
 
-  assign count_en = fifo_push_x != fifo_pop_x;
-  assign count_d = fifo_push_x ? count_q + 1'b1 : count_q - 1'b1;
+  assign count_en         = fifo_push_x != fifo_pop_x;
+  assign count_d          = fifo_push_x ? count_q + 1'b1 : count_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,6 +90,7 @@ module yws_fifo #(
   end
 
   assign fifo_empty_x = count_q == '0;
+  assign fifo_multi_x = count_q > COUNT_W'(1);
   assign fifo_full_x  = count_q == COUNT_W'(DEPTH);
 
 endmodule

@@ -74,12 +74,14 @@ module yws_oc_accept
   logic                              pop_x;
   logic                              count_en;
 
+  // One-hot to index, each bit an OR over the units that have it set
   always_comb begin
-    push_index_x = '0;
-    for (int u = 0; u < NUM_CU; u++) begin
-      if (push_unit_x[u]) begin
-        push_index_x = push_index_x | CU_W'(unsigned'(u));
+    for (int i = 0; i < CU_W; i++) begin
+      logic [NUM_CU-1:0] has_bit;
+      for (int u = 0; u < NUM_CU; u++) begin
+        has_bit[u] = push_unit_x[u] && (((u >> i) & 1) == 1);
       end
+      push_index_x[i] = |has_bit;
     end
   end
 

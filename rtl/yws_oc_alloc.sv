@@ -17,12 +17,12 @@ module yws_oc_alloc
     input  logic   [NUM_SCHED-1:0] sch_oc_alloc_valid_i,
     input  issue_t [NUM_SCHED-1:0] sch_oc_alloc_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_available_i,
+    output logic   [NUM_SCHED-1:0] oc_sch_cu_spare_i,
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
-    // Unit occupancy
+    // Unit occupancy, registered
     input logic [NUM_CU-1:0]                unit_valid_x,
     input logic [NUM_CU-1:0][NUM_SCHED-1:0] unit_port_x,
-    input logic [NUM_CU-1:0]                unit_free_x,
 
     // Units held per scheduler
     output logic [NUM_SCHED-1:0][4:0] alloc_held_x,
@@ -36,54 +36,75 @@ module yws_oc_alloc
 );
 
   localparam int BANK_W = $clog2(NUM_BANKS);
-  localparam int HELD_W = $clog2(NUM_CU + 1);
   localparam row_t ROW_MASK = row_t'(BANK_ROWS - 1);
   localparam logic [NUM_BANKS-1:0] BANK_ONE = 1;
-  localparam logic [HELD_W-1:0] HELD_CAP = HELD_W'(unsigned'(MAX_CU_PER_SCHED_DUAL));
+  localparam lane_count_t HELD_CAP = lane_count_t'(unsigned'(MAX_CU_PER_SCHED_DUAL));
+  localparam lane_count_t COUNT_ONE = 1;
+  localparam lane_count_t COUNT_TWO = 2;
+  localparam lane_count_t COUNT_THREE = 3;
+
+  if (NUM_CU > NUM_LANES) begin : g_bad_units
+    $error("yws_oc_alloc counts units with the lane population count");
+  end
 
   // ==========================================================================
   // Free units
   // ==========================================================================
 
-  // A unit freed this cycle is offered again in the same cycle.
-  logic [NUM_CU-1:0] free_x;
-  logic [NUM_CU-1:0] lowest_x;
-  logic [NUM_CU-1:0] highest_x;
-  logic              any_free_x;
-  logic              multi_free_x;
+  // Units are offered from registered state only. A unit freed in this cycle
+  // is offered from the next one, so no dispatch or accept decision reaches
+  // the scheduler's ready logic.
+  logic        [NUM_CU-1:0] free_x;
+  logic        [NUM_CU-1:0] free_reversed_x;
+  logic        [NUM_CU-1:0] lowest_x;
+  logic        [NUM_CU-1:0] highest_reversed_x;
+  logic        [NUM_CU-1:0] highest_x;
+  logic                     any_free_x;
+  logic                     multi_free_x;
+  logic                     any_reversed_unused_x;
+  lane_count_t              free_count_x;
 
-  assign free_x = ~unit_valid_x | unit_free_x;
+  assign free_x = ~unit_valid_x;
 
   always_comb begin
-    logic below;
-    logic above;
-    below = 1'b0;
     for (int u = 0; u < NUM_CU; u++) begin
-      lowest_x[u] = free_x[u] & ~below;
-      below       = below | free_x[u];
-    end
-    above = 1'b0;
-    for (int u = NUM_CU - 1; u >= 0; u--) begin
-      highest_x[u] = free_x[u] & ~above;
-      above        = above | free_x[u];
+      free_reversed_x[u] = free_x[NUM_CU-1-u];
+      highest_x[u]       = highest_reversed_x[NUM_CU-1-u];
     end
   end
 
-  assign any_free_x   = |free_x;
-  assign multi_free_x = |(free_x & ~lowest_x);
+  yws_lowest_set #(
+      .N(NUM_CU)
+  ) u_lowest (
+      .set_request_x(free_x),
+      .set_lowest_x (lowest_x),
+      .set_any_x    (any_free_x)
+  );
+
+  yws_lowest_set #(
+      .N(NUM_CU)
+  ) u_highest (
+      .set_request_x(free_reversed_x),
+      .set_lowest_x (highest_reversed_x),
+      .set_any_x    (any_reversed_unused_x)
+  );
+
+  assign free_count_x = popcount(mask_t'(free_x));
+  assign multi_free_x = free_count_x >= COUNT_TWO;
 
   // ==========================================================================
   // Units held per scheduler
   // ==========================================================================
 
-  logic [NUM_SCHED-1:0][HELD_W-1:0] held_x;
+  lane_count_t [NUM_SCHED-1:0] held_x;
 
   always_comb begin
     for (int p = 0; p < NUM_SCHED; p++) begin
-      held_x[p] = '0;
+      logic [NUM_CU-1:0] owned;
       for (int u = 0; u < NUM_CU; u++) begin
-        held_x[p] = held_x[p] + HELD_W'(unit_valid_x[u] & unit_port_x[u][p]);
+        owned[u] = unit_valid_x[u] & unit_port_x[u][p];
       end
+      held_x[p]       = popcount(mask_t'(owned));
       alloc_held_x[p] = 5'(held_x[p]);
     end
   end
@@ -95,11 +116,12 @@ module yws_oc_alloc
   if (NUM_SCHED == 1) begin : g_single
 
     assign oc_sch_cu_available_i[0] = any_free_x;
+    assign oc_sch_cu_spare_i[0]     = free_count_x >= COUNT_TWO;
     assign alloc_unit_x[0]          = lowest_x & {NUM_CU{sch_oc_alloc_valid_i[0] & any_free_x}};
 
     // No contested unit in the single variant
     logic unused_single;
-    assign unused_single = ^{clk, rst_n, highest_x, multi_free_x};
+    assign unused_single = ^{clk, rst_n, highest_x, multi_free_x, any_reversed_unused_x};
 
   end else if (NUM_SCHED == 2) begin : g_dual
 
@@ -108,6 +130,7 @@ module yws_oc_alloc
     logic       equal_x;
     logic       tie_en;
     logic       tie_q;
+    logic       tie_next_x;
 
     always_comb begin
       for (int p = 0; p < 2; p++) begin
@@ -122,6 +145,7 @@ module yws_oc_alloc
     assign offer_x[0] = multi_free_x | (held_x[0] < held_x[1]) | (equal_x & ~tie_q);
     assign offer_x[1] = multi_free_x | (held_x[1] < held_x[0]) | (equal_x & tie_q);
     assign tie_en     = any_free_x & ~multi_free_x & equal_x;
+    assign tie_next_x = tie_en ? ~tie_q : tie_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -138,6 +162,37 @@ module yws_oc_alloc
 
     assign alloc_unit_x[0] = lowest_x & {NUM_CU{sch_oc_alloc_valid_i[0] & oc_sch_cu_available_i[0]}};
     assign alloc_unit_x[1] = highest_x & {NUM_CU{sch_oc_alloc_valid_i[1] & oc_sch_cu_available_i[1]}};
+
+    // The spare hint applies the offer rule to the state after this cycle,
+    // assuming that the scheduler allocates now, that the other one
+    // allocates whenever it is offered a unit, and that no unit is freed.
+    for (genvar p = 0; p < 2; p++) begin : g_spare
+      localparam int Q = 1 - p;
+
+      logic        other_x;
+      lane_count_t held_next_x;
+      lane_count_t other_next_x;
+      lane_count_t need_one_x;
+      lane_count_t need_two_x;
+      logic        turn_next_x;
+
+      assign other_x = oc_sch_cu_available_i[Q];
+      assign held_next_x = held_x[p] + COUNT_ONE;
+      assign other_next_x = held_x[Q] + lane_count_t'(other_x);
+      assign need_one_x = other_x ? COUNT_THREE : COUNT_TWO;
+      assign need_two_x = need_one_x + COUNT_ONE;
+      assign turn_next_x = (p == 0) ? ~tie_next_x : tie_next_x;
+
+      assign oc_sch_cu_spare_i[p] = oc_sch_cu_available_i[p]
+                                  & (free_count_x >= need_one_x)
+                                  & (held_next_x < HELD_CAP)
+                                  & ((free_count_x >= need_two_x)
+                                     | (held_next_x < other_next_x)
+                                     | ((held_next_x == other_next_x) & turn_next_x));
+    end
+
+    logic unused_dual;
+    assign unused_dual = any_reversed_unused_x;
 
   end else begin : g_bad_sched
     $error("yws_oc_alloc supports one or two schedulers");

@@ -47,6 +47,10 @@ module yws_oc_dispatch
   dispatch_t               move_payload_x;
   logic                    branch_valid_q;
 
+  if (NUM_CU != (1 << $clog2(NUM_CU))) begin : g_bad_size
+    $error("yws_oc_dispatch needs a power-of-two unit count");
+  end
+
   // Only the flops of the credit counters and of the resolver reach here
   assign target_ok_x = {~branch_valid_q, credit_ok_x};
 
@@ -65,16 +69,25 @@ module yws_oc_dispatch
   // Payload select
   // ==========================================================================
 
+  // OR trees over the units, steered by the one-hot move
+  logic      [NUM_PIPES:0] kind_tree   [2*NUM_CU];
+  dispatch_t               payload_tree[2*NUM_CU];
+
   always_comb begin
-    move_kind_x    = '0;
-    move_payload_x = '0;
+    kind_tree[0]    = '0;
+    payload_tree[0] = '0;
     for (int u = 0; u < NUM_CU; u++) begin
-      if (move_unit_x[u]) begin
-        move_kind_x    = move_kind_x | unit_kind_x[u];
-        move_payload_x = move_payload_x | unit_payload_x[u];
-      end
+      kind_tree[NUM_CU+u]    = move_unit_x[u] ? unit_kind_x[u] : '0;
+      payload_tree[NUM_CU+u] = move_unit_x[u] ? unit_payload_x[u] : '0;
+    end
+    for (int node = NUM_CU - 1; node >= 1; node--) begin
+      kind_tree[node]    = kind_tree[2*node] | kind_tree[2*node+1];
+      payload_tree[node] = payload_tree[2*node] | payload_tree[2*node+1];
     end
   end
+
+  assign move_kind_x    = kind_tree[1];
+  assign move_payload_x = payload_tree[1];
 
   assign move_pipe_x = move_kind_x[NUM_PIPES-1:0];
 

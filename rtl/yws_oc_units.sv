@@ -25,7 +25,8 @@ module yws_oc_units
     output logic      [NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] unit_bank_x,
     output row_t      [NUM_CU-1:0][NUM_SRC-1:0]                unit_row_x,
     input  logic      [NUM_CU-1:0][NUM_SRC-1:0]                arb_grant_c1,
-    input  row_data_t [NUM_CU-1:0][NUM_SRC-1:0]                xbar_data_c2,
+    input  row_data_t [NUM_CU-1:0][NUM_SRC-1:0]                xbar_data_c3,
+    output logic      [NUM_CU-1:0][NUM_SRC-1:0]                unit_fill_c3,
 
     // Dispatch and LDST accept
     input logic  [   NUM_CU-1:0] unit_move_x,
@@ -100,6 +101,7 @@ module yws_oc_units
     logic      [  NUM_SRC-1:0]                requested_q;
     logic      [  NUM_SRC-1:0]                present_q;
     logic      [  NUM_SRC-1:0]                fill_c2_q;
+    logic      [  NUM_SRC-1:0]                fill_c3_q;
     logic      [  NUM_SRC-1:0][  NUM_SRC-1:0] follow_q;
     logic      [  NUM_SRC-1:0][NUM_BANKS-1:0] bank_q;
 
@@ -165,7 +167,7 @@ module yws_oc_units
       end
     end
 
-    assign present_d    = present_q | fill_c2_q;
+    assign present_d    = present_q | fill_c3_q;
     assign collect_done = valid_q & (state_q == CU_COLLECT) & ~|(needed_q & ~present_d);
     assign move_ldst    = unit_move_x[u] & kind_q[UNIT_LDST];
     assign replay       = unit_replay_x[u];
@@ -222,7 +224,7 @@ module yws_oc_units
 
     // Read and fill flags
     assign requested_en = alloc_en | (|arb_grant_c1[u]);
-    assign present_en   = alloc_en | (|fill_c2_q);
+    assign present_en   = alloc_en | (|fill_c3_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -240,11 +242,14 @@ module yws_oc_units
       end
     end
 
+    // A grant in C1 drives the RAM pins in C2 and returns data in C3
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         fill_c2_q <= '0;
+        fill_c3_q <= '0;
       end else begin
         fill_c2_q <= fill_c1;
+        fill_c3_q <= fill_c2_q;
       end
     end
 
@@ -267,8 +272,8 @@ module yws_oc_units
     // Operand data from the crossbar
     for (genvar k = 0; k < NUM_SRC; k++) begin : g_operand
       always_ff @(posedge clk) begin
-        if (fill_c2_q[k]) begin
-          data_q[k] <= xbar_data_c2[u][k];
+        if (fill_c3_q[k]) begin
+          data_q[k] <= xbar_data_c3[u][k];
         end
       end
     end
@@ -308,6 +313,7 @@ module yws_oc_units
     assign unit_row_x[u] = row_q;
     assign unit_collecting_x[u] = valid_q & (state_q == CU_COLLECT);
     assign unit_collected_x[u] = collect_done;
+    assign unit_fill_c3[u] = fill_c3_q;
 
     always_comb begin
       unit_payload_x[u].warp    = warp_q;

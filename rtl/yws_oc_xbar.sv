@@ -8,22 +8,32 @@ module yws_oc_xbar
     parameter int NUM_BANKS = 4,
     parameter int NUM_CU    = 8
 ) (
-    input  row_data_t [NUM_BANKS-1:0]                             rf_oc_read_data_c2,
+    input  row_data_t [NUM_BANKS-1:0]                             rf_oc_read_data_c3,
     input  logic      [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] unit_bank_x,
-    output row_data_t [   NUM_CU-1:0][NUM_SRC-1:0]                xbar_data_c2
+    output row_data_t [   NUM_CU-1:0][NUM_SRC-1:0]                xbar_data_c3
 );
 
-  // The slot's bank is fixed from allocation, so the select is a flop
-  always_comb begin
-    for (int u = 0; u < NUM_CU; u++) begin
-      for (int k = 0; k < NUM_SRC; k++) begin
-        xbar_data_c2[u][k] = '0;
+  if (NUM_BANKS != (1 << $clog2(NUM_BANKS))) begin : g_bad_size
+    $error("yws_oc_xbar needs a power-of-two bank count");
+  end
+
+  // The slot's bank is fixed from allocation, so the select is a flop. Each
+  // slot ORs the selected banks through a tree.
+  for (genvar u = 0; u < NUM_CU; u++) begin : g_unit
+    for (genvar k = 0; k < NUM_SRC; k++) begin : g_slot
+      row_data_t data_tree[2*NUM_BANKS];
+
+      always_comb begin
+        data_tree[0] = '0;
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (unit_bank_x[u][k][b]) begin
-            xbar_data_c2[u][k] = xbar_data_c2[u][k] | rf_oc_read_data_c2[b];
-          end
+          data_tree[NUM_BANKS+b] = unit_bank_x[u][k][b] ? rf_oc_read_data_c3[b] : '0;
+        end
+        for (int node = NUM_BANKS - 1; node >= 1; node--) begin
+          data_tree[node] = data_tree[2*node] | data_tree[2*node+1];
         end
       end
+
+      assign xbar_data_c3[u][k] = data_tree[1];
     end
   end
 

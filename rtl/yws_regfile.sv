@@ -10,16 +10,16 @@ module yws_regfile
 ) (
     input logic clk,
 
-    // Reads
-    input  logic      [NUM_BANKS-1:0] oc_rf_read_valid_c1,
-    input  row_t      [NUM_BANKS-1:0] oc_rf_read_row_c1,
-    output row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c2,
+    // Reads, registered requests in C2, data in C3
+    input  logic      [NUM_BANKS-1:0] oc_rf_read_valid_c2,
+    input  row_t      [NUM_BANKS-1:0] oc_rf_read_row_c2,
+    output row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c3,
 
-    // Writes
-    input logic      [NUM_BANKS-1:0] wb_rf_write_valid_w,
-    input row_t      [NUM_BANKS-1:0] wb_rf_write_row_w,
-    input mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_w,
-    input row_data_t [NUM_BANKS-1:0] wb_rf_write_data_w
+    // Writes, registered requests in C2
+    input logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2,
+    input row_t      [NUM_BANKS-1:0] wb_rf_write_row_c2,
+    input mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c2,
+    input row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c2
 );
 
   localparam int ROW_ADDR_W = $clog2(BANK_ROWS);
@@ -34,21 +34,21 @@ module yws_regfile
   row_t [NUM_BANKS-1:0] write_row_x;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign read_row_x  = oc_rf_read_row_c1;
-  assign write_row_x = wb_rf_write_row_w;
+  assign read_row_x  = oc_rf_read_row_c2;
+  assign write_row_x = wb_rf_write_row_c2;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     yws_rf_bank #(
         .BANK_ROWS(BANK_ROWS)
     ) u_bank (
-        .clk                (clk),
-        .oc_rf_read_valid_c1(oc_rf_read_valid_c1[b]),
-        .oc_rf_read_row_c1  (read_row_x[b][ROW_ADDR_W-1:0]),
-        .rf_oc_read_data_c2 (rf_oc_read_data_c2[b]),
-        .wb_rf_write_valid_w(wb_rf_write_valid_w[b]),
-        .wb_rf_write_row_w  (write_row_x[b][ROW_ADDR_W-1:0]),
-        .wb_rf_write_mask_w (wb_rf_write_mask_w[b]),
-        .wb_rf_write_data_w (wb_rf_write_data_w[b])
+        .clk                 (clk),
+        .oc_rf_read_valid_c2 (oc_rf_read_valid_c2[b]),
+        .oc_rf_read_row_c2   (read_row_x[b][ROW_ADDR_W-1:0]),
+        .rf_oc_read_data_c3  (rf_oc_read_data_c3[b]),
+        .wb_rf_write_valid_c2(wb_rf_write_valid_c2[b]),
+        .wb_rf_write_row_c2  (write_row_x[b][ROW_ADDR_W-1:0]),
+        .wb_rf_write_mask_c2 (wb_rf_write_mask_c2[b]),
+        .wb_rf_write_data_c2 (wb_rf_write_data_c2[b])
     );
   end
 

@@ -115,6 +115,10 @@ module yws_top
 
   // Collector
   logic       [NUM_SCHED-1:0]                  oc_sch_cu_available_i;
+  // The spare-unit hint is for the scheduler's selection stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NUM_SCHED-1:0]                  oc_sch_cu_spare_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [NUM_SCHED-1:0]                  oc_rs_branch_valid_d;
   logic       [NUM_SCHED-1:0]                  rs_oc_branch_ready_d;
   branch_t    [NUM_SCHED-1:0]                  oc_rs_branch_d;
@@ -127,15 +131,15 @@ module yws_top
   perr_e                                       oc_cr_perr_x;
 
   // Register file
-  logic       [NUM_BANKS-1:0]                  oc_rf_read_valid_c1;
-  row_t       [NUM_BANKS-1:0]                  oc_rf_read_row_c1;
-  row_data_t  [NUM_BANKS-1:0]                  rf_oc_read_data_c2;
+  logic       [NUM_BANKS-1:0]                  oc_rf_read_valid_c2;
+  row_t       [NUM_BANKS-1:0]                  oc_rf_read_row_c2;
+  row_data_t  [NUM_BANKS-1:0]                  rf_oc_read_data_c3;
   logic       [NUM_BANKS-1:0]                  wb_oc_urgent_c1;
   logic       [NUM_BANKS-1:0]                  oc_wb_read_grant_c1;
-  logic       [NUM_BANKS-1:0]                  wb_rf_write_valid_w;
-  row_t       [NUM_BANKS-1:0]                  wb_rf_write_row_w;
-  mask_t      [NUM_BANKS-1:0]                  wb_rf_write_mask_w;
-  row_data_t  [NUM_BANKS-1:0]                  wb_rf_write_data_w;
+  logic       [NUM_BANKS-1:0]                  wb_rf_write_valid_c2;
+  row_t       [NUM_BANKS-1:0]                  wb_rf_write_row_c2;
+  mask_t      [NUM_BANKS-1:0]                  wb_rf_write_mask_c2;
+  row_data_t  [NUM_BANKS-1:0]                  wb_rf_write_data_c2;
 
   // Writeback
   logic       [NUM_BANKS-1:0]                  wb_sb_release_valid_w;
@@ -446,11 +450,12 @@ module yws_top
       .sch_oc_alloc_valid_i  (sch_oc_alloc_valid_i),
       .sch_oc_alloc_i        (sch_oc_alloc_i),
       .oc_sch_cu_available_i (oc_sch_cu_available_i),
+      .oc_sch_cu_spare_i     (oc_sch_cu_spare_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_reg_base_x),
-      .oc_rf_read_valid_c1   (oc_rf_read_valid_c1),
-      .oc_rf_read_row_c1     (oc_rf_read_row_c1),
-      .rf_oc_read_data_c2    (rf_oc_read_data_c2),
+      .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),
+      .oc_rf_read_row_c2     (oc_rf_read_row_c2),
+      .rf_oc_read_data_c3    (rf_oc_read_data_c3),
       .wb_oc_urgent_c1       (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1   (oc_wb_read_grant_c1),
       .ws_alu_valid_d        (ws_alu_valid_d),
@@ -483,14 +488,14 @@ module yws_top
       .NUM_BANKS(NUM_BANKS),
       .BANK_ROWS(BANK_ROWS)
   ) u_regfile (
-      .clk                (clk),
-      .oc_rf_read_valid_c1(oc_rf_read_valid_c1),
-      .oc_rf_read_row_c1  (oc_rf_read_row_c1),
-      .rf_oc_read_data_c2 (rf_oc_read_data_c2),
-      .wb_rf_write_valid_w(wb_rf_write_valid_w),
-      .wb_rf_write_row_w  (wb_rf_write_row_w),
-      .wb_rf_write_mask_w (wb_rf_write_mask_w),
-      .wb_rf_write_data_w (wb_rf_write_data_w)
+      .clk                 (clk),
+      .oc_rf_read_valid_c2 (oc_rf_read_valid_c2),
+      .oc_rf_read_row_c2   (oc_rf_read_row_c2),
+      .rf_oc_read_data_c3  (rf_oc_read_data_c3),
+      .wb_rf_write_valid_c2(wb_rf_write_valid_c2),
+      .wb_rf_write_row_c2  (wb_rf_write_row_c2),
+      .wb_rf_write_mask_c2 (wb_rf_write_mask_c2),
+      .wb_rf_write_data_c2 (wb_rf_write_data_c2)
   );
 
   // ==========================================================================
@@ -511,10 +516,10 @@ module yws_top
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_w  (wb_rf_write_valid_w),
-      .wb_rf_write_row_w    (wb_rf_write_row_w),
-      .wb_rf_write_mask_w   (wb_rf_write_mask_w),
-      .wb_rf_write_data_w   (wb_rf_write_data_w),
+      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
+      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
+      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
+      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)

@@ -28,13 +28,13 @@ module yws_writeback
     output logic [NUM_BANKS-1:0] wb_oc_urgent_c1,
     input  logic [NUM_BANKS-1:0] oc_wb_read_grant_c1,
 
-    // Register-file writes
-    output logic      [NUM_BANKS-1:0] wb_rf_write_valid_w,
-    output row_t      [NUM_BANKS-1:0] wb_rf_write_row_w,
-    output mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_w,
-    output row_data_t [NUM_BANKS-1:0] wb_rf_write_data_w,
+    // Register-file writes, chosen in C1 and applied in C2
+    output logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2,
+    output row_t      [NUM_BANKS-1:0] wb_rf_write_row_c2,
+    output mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c2,
+    output row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c2,
 
-    // Scoreboard release, global warp numbers
+    // Scoreboard release in the cycle of the RAM write, global warp numbers
     output logic     [NUM_BANKS-1:0] wb_sb_release_valid_w,
     output release_t [NUM_BANKS-1:0] wb_sb_release_w,
 
@@ -57,44 +57,58 @@ module yws_writeback
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [NUM_FIFOS-1:0] fifo_vec_t;
 
-  // The row is kept at the bank address width
+  // The entry keeps the raw destination. Row and lane count are formed from
+  // the registered entry when it competes for its bank.
   typedef struct packed {
-    warp_t       warp;
-    tag_t        tag;
-    lane_count_t count;
-    bank_t       bank;
-    row_addr_t   row;
-    mask_t       mask;
-    row_data_t   data;
+    logic      drop;
+    warp_t     warp;
+    tag_t      tag;
+    bank_t     bank;
+    reg_t      dst;
+    mask_t     mask;
+    row_data_t data;
   } wb_entry_t;
 
   localparam int ENTRY_W = $bits(wb_entry_t);
-
-  // Lowest set bit
-  function automatic fifo_vec_t lowest_set(input fifo_vec_t request);
-    return request & (~request + 1'b1);
-  endfunction
 
   // ==========================================================================
   // Per-FIFO state, flat for the checker
   // ==========================================================================
 
-  logic      [ NUM_FIFOS-1:0]                fifo_push;
-  logic      [ NUM_FIFOS-1:0]                fifo_pop;
-  logic      [ NUM_FIFOS-1:0]                fifo_empty;
-  logic      [ NUM_FIFOS-1:0]                fifo_full;
-  logic      [ NUM_FIFOS-1:0]                fifo_drop;
-  wb_entry_t [ NUM_FIFOS-1:0]                fifo_head;
-  logic      [ NUM_FIFOS-1:0]                head_urgent;
-  logic      [ NUM_FIFOS-1:0][   WAIT_W-1:0] head_wait_q;
-  logic      [ NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_head_target;
-  logic      [ NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_winner;
-  logic      [ NUM_BANKS-1:0]                bank_write;
+  logic        [ NUM_FIFOS-1:0]                fifo_push;
+  logic        [ NUM_FIFOS-1:0]                fifo_pop;
+  logic        [ NUM_FIFOS-1:0]                fifo_empty;
+  logic        [ NUM_FIFOS-1:0]                fifo_multi;
+  logic        [ NUM_FIFOS-1:0]                fifo_full;
+  logic        [ NUM_FIFOS-1:0]                fifo_drop;
+  wb_entry_t   [ NUM_FIFOS-1:0]                fifo_head;
+  wb_entry_t   [ NUM_FIFOS-1:0]                fifo_next;
+  logic        [ NUM_FIFOS-1:0]                inflight_q;
+  wb_entry_t   [ NUM_FIFOS-1:0]                cand_entry;
+  logic        [ NUM_FIFOS-1:0]                cand_valid;
+  logic        [ NUM_FIFOS-1:0]                cand_discard;
+  row_addr_t   [ NUM_FIFOS-1:0]                cand_row;
+  lane_count_t [ NUM_FIFOS-1:0]                cand_count;
+  logic        [ NUM_FIFOS-1:0]                cand_select;
+  logic        [ NUM_FIFOS-1:0]                head_urgent;
+  logic        [ NUM_FIFOS-1:0][   WAIT_W-1:0] head_wait_q;
+  logic        [ NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_head_target;
+  logic        [ NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_winner;
+  logic        [ NUM_BANKS-1:0]                bank_write;
+  logic        [ NUM_BANKS-1:0]                write_q;
+  fifo_vec_t   [ NUM_BANKS-1:0]                winner_q;
+
+  // Head fields for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ NUM_FIFOS-1:0]                head_drop;
+  warp_t       [ NUM_FIFOS-1:0]                head_warp;
+  tag_t        [ NUM_FIFOS-1:0]                head_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lookup tables padded to the full warp and tag space. A warp number past
   // NUM_WARPS or a tag past PWT_ENTRIES then reads as a free entry.
-  row_t      [WARP_SPACE-1:0]                reg_base_pad;
-  logic      [WARP_SPACE-1:0][TAG_SPACE-1:0] entry_valid_pad;
+  row_t        [WARP_SPACE-1:0]                reg_base_pad;
+  logic        [WARP_SPACE-1:0][TAG_SPACE-1:0] entry_valid_pad;
 
   for (genvar w = 0; w < WARP_SPACE; w++) begin : g_pad
     if (w < NUM_WARPS) begin : g_warp
@@ -117,41 +131,27 @@ module yws_writeback
       wb_t       wb_in;
       logic      wb_accept;
       logic      entry_valid;
-      logic      mask_any;
-      row_t      row_offset;
-      // Rows past BANK_ROWS do not exist, the bits above the bank address go unused
-      /* verilator lint_off UNUSEDSIGNAL */
-      row_t      row_full;
-      /* verilator lint_on UNUSEDSIGNAL */
       wb_entry_t push_entry;
-      logic      wait_clear;
-      logic      wait_done;
-      logic      wait_en;
 
       assign wb_in       = pipe_ws_wb_w[s][p];
       assign wb_accept   = pipe_ws_wb_valid_w[s][p] && ws_pipe_wb_ready_w[s][p];
       assign entry_valid = entry_valid_pad[wb_in.warp][wb_in.tag];
-      assign mask_any    = |wb_in.mask;
 
-      // Placement
-      assign row_offset  = row_t'(wb_in.dst) >> BANK_W;
-      assign row_full    = reg_base_pad[wb_in.warp] + row_offset;
-
+      // Every accepted writeback is pushed, so the push enable sees only the
+      // handshake. A writeback for a free entry or with an empty lane mask
+      // is marked and leaves the FIFO without a write or a release.
       always_comb begin
-        push_entry       = '0;
-        push_entry.warp  = wb_in.warp;
-        push_entry.tag   = wb_in.tag;
-        push_entry.count = popcount(wb_in.mask);
-        push_entry.bank  = bank_t'(wb_in.dst) + bank_t'(wb_in.warp);
-        push_entry.row   = row_addr_t'(row_full);
-        push_entry.mask  = wb_in.mask;
-        push_entry.data  = wb_in.data;
+        push_entry      = '0;
+        push_entry.drop = !entry_valid || (wb_in.mask == '0);
+        push_entry.warp = wb_in.warp;
+        push_entry.tag  = wb_in.tag;
+        push_entry.bank = bank_t'(wb_in.dst) + bank_t'(wb_in.warp);
+        push_entry.dst  = wb_in.dst;
+        push_entry.mask = wb_in.mask;
+        push_entry.data = wb_in.data;
       end
 
-      // A writeback for a free entry is taken and dropped. An empty lane
-      // mask is dropped as well, because a zero release would leave the
-      // entry pending.
-      assign fifo_push[F] = wb_accept && entry_valid && mask_any;
+      assign fifo_push[F] = wb_accept;
       assign fifo_drop[F] = wb_accept && !entry_valid;
 
       // Ready is low while the unit is held in reset
@@ -167,29 +167,74 @@ module yws_writeback
           .fifo_push_data_x(push_entry),
           .fifo_pop_x      (fifo_pop[F]),
           .fifo_head_data_x(fifo_head[F]),
+          .fifo_next_data_x(fifo_next[F]),
           .fifo_empty_x    (fifo_empty[F]),
+          .fifo_multi_x    (fifo_multi[F]),
           .fifo_full_x     (fifo_full[F])
       );
-
-      // Head wait counter
-      assign wait_clear = fifo_pop[F] || fifo_empty[F];
-      assign wait_done  = head_wait_q[F] == WAIT_W'(URGENT_WAIT);
-      assign wait_en    = wait_clear || !wait_done;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          head_wait_q[F] <= '0;
-        end else if (wait_en) begin
-          head_wait_q[F] <= wait_clear ? '0 : head_wait_q[F] + 1'b1;
-        end
-      end
-
-      assign head_urgent[F] = fifo_full[F] || wait_done;
     end
   end
 
   // ==========================================================================
-  // Bank write arbitration
+  // Candidate per FIFO
+  // ==========================================================================
+
+  // A head chosen in C1 stays in the FIFO until its RAM write in C2, so the
+  // write data need not be copied. While it is in flight the entry behind
+  // it competes.
+  for (genvar f = 0; f < NUM_FIFOS; f++) begin : g_cand
+    logic wait_clear;
+    logic wait_done;
+    logic wait_en;
+    // Rows past BANK_ROWS do not exist, the bits above the bank address go unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    row_t row_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign head_drop[f] = fifo_head[f].drop;
+    assign head_warp[f] = fifo_head[f].warp;
+    assign head_tag[f] = fifo_head[f].tag;
+
+    assign cand_entry[f] = inflight_q[f] ? fifo_next[f] : fifo_head[f];
+    assign cand_valid[f] = inflight_q[f] ? fifo_multi[f] : !fifo_empty[f];
+    assign cand_discard[f] = cand_valid[f] && cand_entry[f].drop;
+
+    // Placement and lane count
+    assign row_full = reg_base_pad[cand_entry[f].warp] + (row_t'(cand_entry[f].dst) >> BANK_W);
+    assign cand_row[f] = row_addr_t'(row_full);
+    assign cand_count[f] = popcount(cand_entry[f].mask);
+
+    // In flight from C1 to C2
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight_q[f] <= 1'b0;
+      end else begin
+        inflight_q[f] <= cand_select[f];
+      end
+    end
+
+    assign fifo_pop[f] = inflight_q[f];
+
+    // Candidate wait counter
+    assign wait_clear = cand_select[f] || !cand_valid[f];
+    assign wait_done  = head_wait_q[f] == WAIT_W'(URGENT_WAIT);
+    assign wait_en    = wait_clear || !wait_done;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q[f] <= '0;
+      end else if (wait_en) begin
+        head_wait_q[f] <= wait_clear ? '0 : head_wait_q[f] + 1'b1;
+      end
+    end
+
+    // A full FIFO whose head is leaving has room next cycle, so only a full
+    // FIFO with nothing in flight makes its candidate urgent.
+    assign head_urgent[f] = (fifo_full[f] && !inflight_q[f]) || wait_done;
+  end
+
+  // ==========================================================================
+  // Bank write arbitration, C1
   // ==========================================================================
 
   // The winner of every bank is picked from registered state only. The read
@@ -199,11 +244,21 @@ module yws_writeback
     fifo_vec_t urgent_target;
     fifo_vec_t candidate;
     fifo_vec_t candidate_above;
+    fifo_vec_t lowest_above;
+    fifo_vec_t lowest_any;
+    logic      any_above;
+    logic      any_candidate;
     fifo_vec_t priority_q;
-    wb_entry_t winner_entry;
+    row_addr_t winner_row;
+    mask_t     winner_mask;
+    release_t  winner_release;
+    row_addr_t row_q;
+    mask_t     mask_q;
+    release_t  release_q;
 
     for (genvar f = 0; f < NUM_FIFOS; f++) begin : g_target
-      assign bank_head_target[b][f] = !fifo_empty[f] && (fifo_head[f].bank == bank_t'(b));
+      assign bank_head_target[b][f] = cand_valid[f] && !cand_entry[f].drop
+                                   && (cand_entry[f].bank == bank_t'(b));
     end
 
     assign urgent_target = bank_head_target[b] & head_urgent;
@@ -212,9 +267,25 @@ module yws_writeback
     // Urgent heads first, then rotating priority
     assign candidate = wb_oc_urgent_c1[b] ? urgent_target : bank_head_target[b];
     assign candidate_above = candidate & priority_q;
-    assign bank_winner[b] = |candidate_above ? lowest_set(candidate_above) : lowest_set(candidate);
 
-    assign bank_write[b] = |bank_head_target[b] && (!oc_wb_read_grant_c1[b] || wb_oc_urgent_c1[b]);
+    yws_lowest_set #(
+        .N(NUM_FIFOS)
+    ) u_above (
+        .set_request_x(candidate_above),
+        .set_lowest_x (lowest_above),
+        .set_any_x    (any_above)
+    );
+
+    yws_lowest_set #(
+        .N(NUM_FIFOS)
+    ) u_any (
+        .set_request_x(candidate),
+        .set_lowest_x (lowest_any),
+        .set_any_x    (any_candidate)
+    );
+
+    assign bank_winner[b] = any_above ? lowest_above : lowest_any;
+    assign bank_write[b]  = any_candidate && (!oc_wb_read_grant_c1[b] || wb_oc_urgent_c1[b]);
 
     // Priority moves past the last writer
     always_ff @(posedge clk or negedge rst_n) begin
@@ -225,34 +296,71 @@ module yws_writeback
       end
     end
 
-    // Winner mux
+    // Winner fields
     always_comb begin
-      winner_entry = '0;
+      winner_row     = '0;
+      winner_mask    = '0;
+      winner_release = '0;
       for (int f = 0; f < NUM_FIFOS; f++) begin
-        winner_entry |= bank_winner[b][f] ? fifo_head[f] : '0;
+        winner_row |= bank_winner[b][f] ? cand_row[f] : '0;
+        winner_mask |= bank_winner[b][f] ? cand_entry[f].mask : '0;
+        winner_release |= bank_winner[b][f] ? release_t'({cand_entry[f].warp, cand_entry[f].tag,
+                                                          cand_count[f]}) : '0;
       end
     end
 
-    // Register-file write and release
-    assign wb_rf_write_valid_w[b]   = bank_write[b];
-    assign wb_rf_write_row_w[b]     = row_t'(winner_entry.row);
-    assign wb_rf_write_mask_w[b]    = winner_entry.mask;
-    assign wb_rf_write_data_w[b]    = winner_entry.data;
+    // C1 to C2 register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q[b]  <= 1'b0;
+        winner_q[b] <= '0;
+      end else begin
+        write_q[b]  <= bank_write[b];
+        winner_q[b] <= bank_write[b] ? bank_winner[b] : '0;
+      end
+    end
 
-    assign wb_sb_release_valid_w[b] = bank_write[b];
-    assign wb_sb_release_w[b].warp  = winner_entry.warp;
-    assign wb_sb_release_w[b].tag   = winner_entry.tag;
-    assign wb_sb_release_w[b].count = winner_entry.count;
+    always_ff @(posedge clk) begin
+      if (bank_write[b]) begin
+        row_q     <= winner_row;
+        mask_q    <= winner_mask;
+        release_q <= winner_release;
+      end
+    end
+
+    // ========================================================================
+    // RAM write and release, C2
+    // ========================================================================
+
+    // The FIFO head of the written entry is still in place, so its data
+    // reaches the RAM through a mux steered by the registered winner.
+    row_data_t write_data;
+
+    always_comb begin
+      write_data = '0;
+      for (int f = 0; f < NUM_FIFOS; f++) begin
+        write_data |= winner_q[b][f] ? fifo_head[f].data : '0;
+      end
+    end
+
+    assign wb_rf_write_valid_c2[b]  = write_q[b];
+    assign wb_rf_write_row_c2[b]    = row_t'(row_q);
+    assign wb_rf_write_mask_c2[b]   = mask_q;
+    assign wb_rf_write_data_c2[b]   = write_data;
+
+    assign wb_sb_release_valid_w[b] = write_q[b];
+    assign wb_sb_release_w[b]       = release_q;
   end
 
   // ==========================================================================
-  // FIFO pop
+  // Selection per FIFO
   // ==========================================================================
 
+  // A marked entry leaves without competing for a bank
   always_comb begin
-    fifo_pop = '0;
+    cand_select = cand_discard;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      fifo_pop |= bank_write[b] ? bank_winner[b] : '0;
+      cand_select |= bank_write[b] ? bank_winner[b] : '0;
     end
   end
 

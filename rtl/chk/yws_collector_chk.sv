@@ -16,8 +16,10 @@ module yws_collector_chk
     // Ports
     input logic    [NUM_SCHED-1:0] sch_oc_alloc_valid_i,
     input logic    [NUM_SCHED-1:0] oc_sch_cu_available_i,
+    input logic    [NUM_SCHED-1:0] oc_sch_cu_spare_i,
     input logic    [NUM_BANKS-1:0] wb_oc_urgent_c1,
     input logic    [NUM_BANKS-1:0] oc_wb_read_grant_c1,
+    input logic    [NUM_BANKS-1:0] oc_rf_read_valid_c2,
     input logic    [NUM_SCHED-1:0] ws_alu_valid_d,
     input logic    [NUM_SCHED-1:0] ws_sfu_valid_d,
     input logic    [NUM_SCHED-1:0] ws_ldst_valid_d,
@@ -37,6 +39,7 @@ module yws_collector_chk
     input logic  [NUM_CU-1:0][   NUM_CU-1:0] age_older_x,
     input logic  [NUM_CU-1:0][  NUM_SRC-1:0] unit_pending_c1,
     input logic  [NUM_CU-1:0][  NUM_SRC-1:0] arb_grant_c1,
+    input logic  [NUM_CU-1:0][  NUM_SRC-1:0] unit_fill_c3,
 
     // Allocation, dispatch and accept
     input logic [NUM_SCHED-1:0][      NUM_CU-1:0]               alloc_unit_x,
@@ -85,6 +88,39 @@ module yws_collector_chk
     end
   end
 
+  // Offer rule from registered state, with the tie turn tracked here
+  int                   free_count_x;
+  logic [NUM_SCHED-1:0] expected_offer_x;
+  logic                 tie_turn_q;
+  logic                 tie_step_x;
+
+  always_comb begin
+    free_count_x = $countones(~unit_valid_x);
+    tie_step_x   = 1'b0;
+    if (NUM_SCHED == 1) begin
+      expected_offer_x = NUM_SCHED'(free_count_x != 0);
+    end else begin
+      for (int p = 0; p < NUM_SCHED; p++) begin
+        int mine;
+        int other;
+        mine = int'(held_x[p]);
+        other = int'(held_x[NUM_SCHED-1-p]);
+        expected_offer_x[p] = free_count_x != 0 && mine < MAX_CU_PER_SCHED_DUAL
+                            && (free_count_x >= 2 || mine < other
+                                || (mine == other && tie_turn_q == (p != 0)));
+      end
+      tie_step_x = free_count_x == 1 && held_x[0] == held_x[NUM_SCHED-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tie_turn_q <= 1'b0;
+    end else if (tie_step_x) begin
+      tie_turn_q <= !tie_turn_q;
+    end
+  end
+
   // The reset is sampled by every disable iff below, which Verilator takes
   // for a synchronous use of an asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -100,6 +136,43 @@ module yws_collector_chk
   a_grant_pending :
   assert property (@(posedge clk) disable iff (!rst_n)~|(arb_grant_c1 & ~unit_pending_c1))
   else $error("collector: read granted to a source that is not pending");
+
+  // Grants and read requests kept in flops for the C2 and C3 checks
+  logic [   NUM_CU-1:0][NUM_SRC-1:0] grant_c2_q;
+  logic [   NUM_CU-1:0][NUM_SRC-1:0] grant_c3_q;
+  logic [NUM_BANKS-1:0]              read_grant_c2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_c2_q      <= '0;
+      grant_c3_q      <= '0;
+      read_grant_c2_q <= '0;
+    end else begin
+      grant_c2_q      <= arb_grant_c1;
+      grant_c3_q      <= grant_c2_q;
+      read_grant_c2_q <= oc_wb_read_grant_c1;
+    end
+  end
+
+  a_read_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) oc_rf_read_valid_c2 == read_grant_c2_q)
+  else $error("collector: RAM read request is not the previous cycle's grant");
+
+  // A granted source is latched in C3, and a unit latches data only for a
+  // read it was granted two cycles before.
+  a_grant_latched_c3 :
+  assert property (@(posedge clk) disable iff (!rst_n)~|(grant_c3_q & ~unit_fill_c3))
+  else $error("collector: granted read not latched two cycles after its grant");
+
+  for (genvar u = 0; u < NUM_CU; u++) begin : g_fill
+    a_fill_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) |unit_fill_c3[u] |-> |grant_c3_q[u])
+    else $error("collector: unit %0d latched data without a grant two cycles before", u);
+
+    a_fill_valid_unit :
+    assert property (@(posedge clk) disable iff (!rst_n) |unit_fill_c3[u] |-> unit_valid_x[u])
+    else $error("collector: unit %0d latched data while free", u);
+  end
 
   // ==========================================================================
   // Allocation
@@ -123,10 +196,30 @@ module yws_collector_chk
     ))
     else $error("collector: allocation of scheduler %0d did not take exactly one unit", p);
 
+    // Allocation reads registered occupancy only, so a unit freed in this
+    // cycle is not taken before the next one.
     a_alloc_free_unit :
+    assert property (@(posedge clk) disable iff (!rst_n)~|(alloc_unit_x[p] & unit_valid_x))
+    else $error("collector: scheduler %0d allocated a unit that is still valid", p);
+
+    a_alloc_not_freed_now :
+    assert property (@(posedge clk) disable iff (!rst_n)~|(alloc_unit_x[p] & unit_free_x))
+    else $error("collector: scheduler %0d took a unit in the cycle it was freed", p);
+
+    a_offer_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ~|(alloc_unit_x[p] & unit_valid_x & ~unit_free_x))
-    else $error("collector: scheduler %0d allocated a held unit", p);
+      oc_sch_cu_available_i[p] |-> |(~unit_valid_x))
+    else $error("collector: scheduler %0d offered a unit with none free", p);
+
+    a_offer_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      oc_sch_cu_available_i[p] == expected_offer_x[p])
+    else $error("collector: scheduler %0d offer %b against the rule", p, oc_sch_cu_available_i[p]);
+
+    a_spare_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      oc_sch_cu_spare_i[p] |-> oc_sch_cu_available_i[p] && free_count_x >= 2)
+    else $error("collector: scheduler %0d spare hint with fewer than two free units", p);
 
     if (NUM_SCHED == 2) begin : g_cap
       a_held_cap :

@@ -20,17 +20,24 @@ module yws_writeback_chk
     input row_t     [NUM_WARPS-1:0]                wc_wb_reg_base_x,
     input logic     [NUM_BANKS-1:0]                wb_oc_urgent_c1,
     input logic     [NUM_BANKS-1:0]                oc_wb_read_grant_c1,
-    input logic     [NUM_BANKS-1:0]                wb_rf_write_valid_w,
-    input mask_t    [NUM_BANKS-1:0]                wb_rf_write_mask_w,
+    input logic     [NUM_BANKS-1:0]                wb_rf_write_valid_c2,
+    input mask_t    [NUM_BANKS-1:0]                wb_rf_write_mask_c2,
     input logic     [NUM_BANKS-1:0]                wb_sb_release_valid_w,
     input release_t [NUM_BANKS-1:0]                wb_sb_release_w,
 
     // Internal state
-    input logic [NUM_FIFOS-1:0]                fifo_push,
-    input logic [NUM_FIFOS-1:0]                fifo_pop,
-    input logic [NUM_FIFOS-1:0]                fifo_empty,
-    input logic [NUM_FIFOS-1:0]                fifo_full,
-    input logic [NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_head_target
+    input logic  [NUM_FIFOS-1:0]                fifo_push,
+    input logic  [NUM_FIFOS-1:0]                fifo_pop,
+    input logic  [NUM_FIFOS-1:0]                fifo_empty,
+    input logic  [NUM_FIFOS-1:0]                fifo_full,
+    input logic  [NUM_FIFOS-1:0]                head_drop,
+    input warp_t [NUM_FIFOS-1:0]                head_warp,
+    input tag_t  [NUM_FIFOS-1:0]                head_tag,
+    input logic  [NUM_FIFOS-1:0]                cand_select,
+    input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_head_target,
+    input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_winner,
+    input logic  [NUM_BANKS-1:0]                bank_write,
+    input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] winner_q
 );
 
   localparam int BANK_W = $clog2(NUM_BANKS);
@@ -39,7 +46,26 @@ module yws_writeback_chk
   // Write FIFOs
   // ==========================================================================
 
+  // Selection in C1 and pop in C2, kept in flops for the checks below
+  logic [NUM_FIFOS-1:0] select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= '0;
+    end else begin
+      select_q <= cand_select;
+    end
+  end
+
   for (genvar f = 0; f < NUM_FIFOS; f++) begin : g_fifo
+    logic [NUM_BANKS-1:0] writers;
+
+    always_comb begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        writers[b] = wb_rf_write_valid_c2[b] && winner_q[b][f];
+      end
+    end
+
     a_fifo_push_not_full :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_push[f] |-> !fifo_full[f])
     else $error("write FIFO %0d pushed while full", f);
@@ -47,6 +73,18 @@ module yws_writeback_chk
     a_fifo_pop_not_empty :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[f] |-> !fifo_empty[f])
     else $error("write FIFO %0d popped while empty", f);
+
+    a_pop_after_select :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_pop[f] == select_q[f])
+    else $error("write FIFO %0d popped in a cycle other than the one after its selection", f);
+
+    // A head leaves exactly once, and a head that is not dropped is written
+    // by exactly one bank in the cycle it leaves.
+    a_head_written_once :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        writers
+    ) == ((fifo_pop[f] && !head_drop[f]) ? 1 : 0))
+    else $error("write FIFO %0d head written %0d times", f, $countones(writers));
   end
 
   // ==========================================================================
@@ -100,37 +138,60 @@ module yws_writeback_chk
   end
 
   // ==========================================================================
-  // Bank writes and release
+  // Bank selection, C1
+  // ==========================================================================
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_select
+    a_one_winner_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_write[b] |-> $onehot(
+        bank_winner[b] & bank_head_target[b]
+    ))
+    else $error("bank %0d write selection is not one FIFO head", b);
+
+    a_read_grant_blocks_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_write[b] && oc_wb_read_grant_c1[b]) |-> wb_oc_urgent_c1[b])
+    else $error("bank %0d write chosen in a read cycle without urgency", b);
+  end
+
+  // ==========================================================================
+  // Bank writes and release, C2
   // ==========================================================================
 
   a_pop_per_write :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      fifo_pop
+      fifo_pop & ~head_drop
   ) == $countones(
-      wb_rf_write_valid_w
+      wb_rf_write_valid_c2
   ))
   else $error("FIFO pops do not match bank writes");
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    a_one_write_per_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fifo_pop & bank_head_target[b]))
-    else $error("more than one write on bank %0d", b);
+    logic [NUM_FIFOS-1:0] warp_match;
+    logic [NUM_FIFOS-1:0] tag_match;
+
+    always_comb begin
+      for (int f = 0; f < NUM_FIFOS; f++) begin
+        warp_match[f] = head_warp[f] == wb_sb_release_w[b].warp;
+        tag_match[f]  = head_tag[f] == wb_sb_release_w[b].tag;
+      end
+    end
 
     a_write_pops_head :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_rf_write_valid_w[b] |-> $onehot(
-        fifo_pop & bank_head_target[b]
+    assert property (@(posedge clk) disable iff (!rst_n) wb_rf_write_valid_c2[b] |-> $onehot(
+        fifo_pop & ~head_drop & winner_q[b]
     ))
-    else $error("bank %0d written without a FIFO head", b);
-
-    a_read_grant_blocks_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (wb_rf_write_valid_w[b] && oc_wb_read_grant_c1[b]) |-> wb_oc_urgent_c1[b])
-    else $error("bank %0d written in a read cycle without urgency", b);
+    else $error("bank %0d written without a leaving FIFO head", b);
 
     a_release_with_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wb_sb_release_valid_w[b] == wb_rf_write_valid_w[b])
-    else $error("bank %0d release and write differ", b);
+      wb_sb_release_valid_w[b] == wb_rf_write_valid_c2[b])
+    else $error("bank %0d release and RAM write in different cycles", b);
+
+    a_release_names_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_sb_release_valid_w[b] |-> |(winner_q[b] & warp_match & tag_match))
+    else $error("bank %0d release names another entry than the written head", b);
 
     a_release_count_nonzero :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,7 +201,7 @@ module yws_writeback_chk
     a_release_count_mask :
     assert property (@(posedge clk) disable iff (!rst_n)
       wb_sb_release_valid_w[b] |-> (wb_sb_release_w[b].count == popcount(
-        wb_rf_write_mask_w[b]
+        wb_rf_write_mask_c2[b]
     )))
     else $error("bank %0d release count differs from the lane mask", b);
   end

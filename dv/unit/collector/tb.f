@@ -1,5 +1,6 @@
 rtl/yws_pkg.sv
 rtl/yws_age_matrix.sv
+rtl/yws_lowest_set.sv
 rtl/yws_ram_1rw.sv
 rtl/yws_rf_bank.sv
 rtl/yws_regfile.sv

@@ -32,11 +32,12 @@ module tb_collector_env
   logic      [NUM_SCHED-1:0]      sch_oc_alloc_valid_i;
   issue_t    [NUM_SCHED-1:0]      sch_oc_alloc_i;
   logic      [NUM_SCHED-1:0]      oc_sch_cu_available_i;
+  logic      [NUM_SCHED-1:0]      oc_sch_cu_spare_i;
   logic      [NUM_WARPS-1:0]      oc_cu_held_x;
   row_t      [NUM_WARPS-1:0]      wc_oc_reg_base_x;
-  logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c1;
-  row_t      [NUM_BANKS-1:0]      oc_rf_read_row_c1;
-  row_data_t [NUM_BANKS-1:0]      rf_oc_read_data_c2;
+  logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c2;
+  row_t      [NUM_BANKS-1:0]      oc_rf_read_row_c2;
+  row_data_t [NUM_BANKS-1:0]      rf_oc_read_data_c3;
   logic      [NUM_BANKS-1:0]      wb_oc_urgent_c1;
   logic      [NUM_BANKS-1:0]      oc_wb_read_grant_c1;
   logic      [NUM_SCHED-1:0]      ws_alu_valid_d;
@@ -59,10 +60,10 @@ module tb_collector_env
   logic      [NUM_SCHED-1:0][4:0] oc_cr_held_x;
   logic                           oc_cr_perr_valid_x;
   perr_e                          oc_cr_perr_x;
-  logic      [NUM_BANKS-1:0]      wb_rf_write_valid_w;
-  row_t      [NUM_BANKS-1:0]      wb_rf_write_row_w;
-  mask_t     [NUM_BANKS-1:0]      wb_rf_write_mask_w;
-  row_data_t [NUM_BANKS-1:0]      wb_rf_write_data_w;
+  logic      [NUM_BANKS-1:0]      wb_rf_write_valid_c2;
+  row_t      [NUM_BANKS-1:0]      wb_rf_write_row_c2;
+  mask_t     [NUM_BANKS-1:0]      wb_rf_write_mask_c2;
+  row_data_t [NUM_BANKS-1:0]      wb_rf_write_data_c2;
 
   yws_collector #(
       .NUM_SCHED(NUM_SCHED),
@@ -75,11 +76,12 @@ module tb_collector_env
       .sch_oc_alloc_valid_i  (sch_oc_alloc_valid_i),
       .sch_oc_alloc_i        (sch_oc_alloc_i),
       .oc_sch_cu_available_i (oc_sch_cu_available_i),
+      .oc_sch_cu_spare_i     (oc_sch_cu_spare_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_oc_reg_base_x),
-      .oc_rf_read_valid_c1   (oc_rf_read_valid_c1),
-      .oc_rf_read_row_c1     (oc_rf_read_row_c1),
-      .rf_oc_read_data_c2    (rf_oc_read_data_c2),
+      .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),
+      .oc_rf_read_row_c2     (oc_rf_read_row_c2),
+      .rf_oc_read_data_c3    (rf_oc_read_data_c3),
       .wb_oc_urgent_c1       (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1   (oc_wb_read_grant_c1),
       .ws_alu_valid_d        (ws_alu_valid_d),
@@ -108,14 +110,14 @@ module tb_collector_env
       .NUM_BANKS(NUM_BANKS),
       .BANK_ROWS(BANK_ROWS)
   ) u_regfile (
-      .clk                (clk),
-      .oc_rf_read_valid_c1(oc_rf_read_valid_c1),
-      .oc_rf_read_row_c1  (oc_rf_read_row_c1),
-      .rf_oc_read_data_c2 (rf_oc_read_data_c2),
-      .wb_rf_write_valid_w(wb_rf_write_valid_w),
-      .wb_rf_write_row_w  (wb_rf_write_row_w),
-      .wb_rf_write_mask_w (wb_rf_write_mask_w),
-      .wb_rf_write_data_w (wb_rf_write_data_w)
+      .clk                 (clk),
+      .oc_rf_read_valid_c2 (oc_rf_read_valid_c2),
+      .oc_rf_read_row_c2   (oc_rf_read_row_c2),
+      .rf_oc_read_data_c3  (rf_oc_read_data_c3),
+      .wb_rf_write_valid_c2(wb_rf_write_valid_c2),
+      .wb_rf_write_row_c2  (wb_rf_write_row_c2),
+      .wb_rf_write_mask_c2 (wb_rf_write_mask_c2),
+      .wb_rf_write_data_c2 (wb_rf_write_data_c2)
   );
 
   // ==========================================================================
@@ -176,6 +178,12 @@ module tb_collector_env
   longint                      dispatch_count;
   longint                      branch_count;
   logic        [NUM_SCHED-1:0] last_available;
+  logic        [NUM_SCHED-1:0] last_spare;
+  logic        [NUM_SCHED-1:0] available_log     [int];
+  logic        [NUM_BANKS-1:0] last_read_grant;
+  int                          write_cycle       [NUM_BANKS];
+  bit                          write_c1          [NUM_BANKS];
+  write_t                      write_chosen      [NUM_BANKS];
 
   // Traffic knobs
   int                          alloc_rate;
@@ -589,29 +597,46 @@ module tb_collector_env
     end
   endtask
 
+  // Reads are counted at their grant in C1. The RAM request follows one
+  // cycle later from flops.
   task automatic observe_reads();
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (oc_wb_read_grant_c1[b] != oc_rf_read_valid_c1[b]) begin
-        fail($sformatf("bank %0d grant and read valid differ", b));
+      if (oc_rf_read_valid_c2[b] != last_read_grant[b]) begin
+        fail($sformatf(
+             "bank %0d RAM read %b, granted %b in the cycle before",
+             b,
+             oc_rf_read_valid_c2[b],
+             last_read_grant[b]
+             ));
       end
-      if (oc_rf_read_valid_c1[b]) begin
+      if (oc_wb_read_grant_c1[b]) begin
         reads_seen++;
         if (wb_oc_urgent_c1[b]) begin
           fail($sformatf("bank %0d read while its write is urgent", b));
         end
       end
     end
+    last_read_grant = oc_wb_read_grant_c1;
   endtask
 
+  // The write chosen in C1 reaches the RAM in C2, as from the writeback unit
   task automatic drive_writes();
     for (int b = 0; b < NUM_BANKS; b++) begin
       write_t write;
       bit     take;
-      take                   = 1'b0;
-      wb_rf_write_valid_w[b] = 1'b0;
-      wb_rf_write_row_w[b]   = '0;
-      wb_rf_write_mask_w[b]  = '0;
-      wb_rf_write_data_w[b]  = '0;
+      wb_rf_write_valid_c2[b] = write_c1[b];
+      wb_rf_write_row_c2[b]   = '0;
+      wb_rf_write_mask_c2[b]  = '0;
+      wb_rf_write_data_c2[b]  = '0;
+      if (write_c1[b]) begin
+        write                  = write_chosen[b];
+        wb_rf_write_row_c2[b]  = row_of(int'(write.warp), write.register_index);
+        wb_rf_write_mask_c2[b] = write.mask;
+        wb_rf_write_data_c2[b] = write.data;
+        write_cycle[b]         = cycle;
+      end
+      take        = 1'b0;
+      write_c1[b] = 1'b0;
       if (oc_wb_read_grant_c1[b] && !wb_oc_urgent_c1[b]) begin
         continue;
       end
@@ -636,10 +661,8 @@ module tb_collector_env
         if (bank_of(int'(write.warp), write.register_index) != b) begin
           fail("test write placed on the wrong bank");
         end
-        wb_rf_write_valid_w[b] = 1'b1;
-        wb_rf_write_row_w[b]   = row_of(int'(write.warp), write.register_index);
-        wb_rf_write_mask_w[b]  = write.mask;
-        wb_rf_write_data_w[b]  = write.data;
+        write_c1[b]     = 1'b1;
+        write_chosen[b] = write;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (write.mask[lane]) begin
             model[write.warp][write.register_index][lane] = write.data[lane];
@@ -655,20 +678,67 @@ module tb_collector_env
     for (int p = 0; p < NUM_SCHED; p++) begin
       total += held[p];
     end
-    last_available = oc_sch_cu_available_i;
+    last_available       = oc_sch_cu_available_i;
+    last_spare           = oc_sch_cu_spare_i;
+    available_log[cycle] = oc_sch_cu_available_i;
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      total += just_freed[p];
+    end
     for (int p = 0; p < NUM_SCHED; p++) begin
       dispatch_t issue;
       bit        take;
       // The reference frees a unit no earlier than the design, so these
-      // counts bound the design's own from above. The cap counts a unit
-      // freed by its accept until the end of that cycle.
+      // counts bound the design's own from above. A unit freed by its accept
+      // is held by the design until the end of the cycle after the accept.
       if (NUM_SCHED == 1 && total < NUM_CU && !oc_sch_cu_available_i[p]) begin
         fail("no unit offered while one is free");
+      end
+      if (NUM_SCHED == 1 && oc_sch_cu_spare_i[p] != (total <= NUM_CU - 2)) begin
+        fail($sformatf("spare hint %b with %0d units held", oc_sch_cu_spare_i[p], total));
       end
       if (NUM_SCHED == 2 && total <= NUM_CU - 2
           && held[p] + just_freed[p] < MAX_CU_PER_SCHED_DUAL
           && !oc_sch_cu_available_i[p]) begin
         fail($sformatf("scheduler %0d refused a unit with two free", p));
+      end
+      // With an even unit count the holdings never tie when one unit is
+      // free, so the offer and the spare hint follow from the counts alone.
+      if (NUM_SCHED == 2 && NUM_CU % 2 == 0) begin
+        int free_units;
+        int mine;
+        int other;
+        int other_takes;
+        bit offer;
+        bit spare;
+        free_units = NUM_CU - total;
+        mine = held[p] + just_freed[p];
+        other = held[NUM_SCHED-1-p] + just_freed[NUM_SCHED-1-p];
+        offer = free_units > 0 && mine < MAX_CU_PER_SCHED_DUAL && (free_units >= 2 || mine < other);
+        other_takes = int'(oc_sch_cu_available_i[NUM_SCHED-1-p]);
+        spare       = offer && free_units >= 2 + other_takes && mine + 1 < MAX_CU_PER_SCHED_DUAL
+                    && (free_units >= 3 + other_takes || mine + 1 < other + other_takes);
+        if (oc_sch_cu_available_i[p] != offer) begin
+          fail($sformatf(
+               "scheduler %0d offer %b, expected %b with %0d free, holding %0d of %0d",
+               p,
+               oc_sch_cu_available_i[p],
+               offer,
+               free_units,
+               mine,
+               other
+               ));
+        end
+        if (oc_sch_cu_spare_i[p] != spare) begin
+          fail($sformatf(
+               "scheduler %0d spare %b, expected %b with %0d free, holding %0d of %0d",
+               p,
+               oc_sch_cu_spare_i[p],
+               spare,
+               free_units,
+               mine,
+               other
+               ));
+        end
       end
       sch_oc_alloc_valid_i[p] = 1'b0;
       sch_oc_alloc_i[p]       = issue_t'($urandom);
@@ -851,7 +921,7 @@ module tb_collector_env
     drain("accept none");
   endtask
 
-  // Bank-free collection takes two cycles
+  // Bank-free collection takes three cycles
   task automatic test_latency();
     quiet();
     for (int sources = 0; sources <= NUM_SRC; sources++) begin
@@ -865,7 +935,7 @@ module tb_collector_env
       id                = last_id();
       collecting_before = collecting_sum;
       drain("latency");
-      if (records[id].first_dispatch - records[id].alloc_cycle != (sources != 0 ? 4 : 2)) begin
+      if (records[id].first_dispatch - records[id].alloc_cycle != (sources != 0 ? 5 : 2)) begin
         fail($sformatf(
              "%0d sources: allocated at %0d, dispatched at %0d",
              sources,
@@ -873,7 +943,7 @@ module tb_collector_env
              records[id].first_dispatch
              ));
       end
-      if (collecting_sum - collecting_before != (sources != 0 ? 2 : 0)) begin
+      if (collecting_sum - collecting_before != (sources != 0 ? 3 : 0)) begin
         fail($sformatf(
              "%0d sources: collecting for %0d cycles", sources, collecting_sum - collecting_before
              ));
@@ -911,7 +981,7 @@ module tb_collector_env
     steps(7);
     urgent_force = '0;
     drain("urgent");
-    if (records[id].first_dispatch - records[id].alloc_cycle != 10) begin
+    if (records[id].first_dispatch - records[id].alloc_cycle != 11) begin
       fail($sformatf(
            "urgent bank: allocated at %0d, dispatched at %0d",
            records[id].alloc_cycle,
@@ -1035,12 +1105,29 @@ module tb_collector_env
     end
   endtask
 
-  // A unit freed by a dispatch is offered in the same cycle
+  // Wait for the first dispatch of an instruction
+  task automatic wait_dispatch(int id, string phase);
+    int waited;
+    waited = 0;
+    while (!records.exists(
+        id
+    ) || records[id].first_dispatch < 0) begin
+      step();
+      if (++waited > 40) begin
+        fail($sformatf("%s: instruction %0d not dispatched", phase, id));
+      end
+    end
+  endtask
+
+  // A unit freed by a dispatch is offered from the next cycle
   task automatic test_reuse();
     int fill_count;
-    int pulse_cycle;
+    int first_id;
+    int next_alloc_id;
+    int freed_cycle;
     burn_credits(PIPE_ALU);
     fill_count = NUM_SCHED == 1 ? NUM_CU : NUM_CU / 2;
+    first_id   = next_id;
     for (int p = 0; p < NUM_SCHED; p++) begin
       for (int i = 0; i < fill_count; i++) begin
         push_alloc(p, make_issue(p, p + NUM_SCHED * (i % LW), UNIT_ALU, 3'b000, 0, 0, 0, '1));
@@ -1050,28 +1137,32 @@ module tb_collector_env
     if (last_available != '0) begin
       fail($sformatf("all units held but available %b", last_available));
     end
-    credit_q[0][PIPE_ALU] = 1;
-    step();
-    pulse_cycle = cycle;
-    step();
-    if (last_available != '0) begin
-      fail("unit offered before its dispatch");
-    end
+    next_alloc_id = -1;
     if (NUM_SCHED == 1) begin
       push_alloc(0, make_issue(0, 1, UNIT_SFU, 3'b011, 1, 2, 0, '1));
+      next_alloc_id = last_id();
     end
-    step();
-    if (NUM_SCHED == 1 && (last_available[0] != 1'b1 || records[last_id()].alloc_cycle != cycle)) begin
-      fail("unit freed at dispatch not allocated again in the same cycle");
+    credit_q[0][PIPE_ALU] = 1;
+    wait_dispatch(first_id, "reuse");
+
+    // The unit moved into the output register one cycle before the
+    // dispatch is seen, and it is offered in the cycle the dispatch is seen.
+    freed_cycle = records[first_id].first_dispatch - 1;
+    if (available_log[freed_cycle] != '0) begin
+      fail("unit offered in the cycle it was freed");
     end
-    if (NUM_SCHED == 2 && !$onehot(last_available)) begin
-      fail($sformatf("one free unit with equal holdings offered as %b", last_available));
-    end
-    if (NUM_SCHED == 2) begin
+    if (NUM_SCHED == 1) begin
+      if (available_log[freed_cycle+1] != 1'b1 || !records.exists(
+              next_alloc_id
+          ) || records[next_alloc_id].alloc_cycle != freed_cycle + 1) begin
+        fail("unit freed at dispatch not allocated again in the next cycle");
+      end
+    end else begin
       // Scheduler 0 now holds one fewer, so the free unit is only its own
-      step();
-      if (last_available[0] != 1'b1 || last_available[NUM_SCHED-1] != 1'b0) begin
-        fail($sformatf("free unit not offered to the scheduler holding fewer: %b", last_available));
+      if (available_log[freed_cycle+1] != 2'b01) begin
+        fail($sformatf(
+             "free unit offered as %b, expected to scheduler 0 only", available_log[freed_cycle+1]
+             ));
       end
       for (int i = 0; i < 4; i++) begin
         push_alloc(1, make_issue(1, 1, UNIT_ALU, 3'b000, 0, 0, 0, '1));
@@ -1083,20 +1174,140 @@ module tb_collector_env
       credit_rate[pipe] = 100;
     end
     drain("reuse");
-    if (pulse_cycle == 0) begin
-      fail("reuse test did not run");
-    end
   endtask
 
-  // Dual: a scheduler never holds more than twelve units
+  // Dual: the last free unit goes to the scheduler holding fewer, judged
+  // from registered occupancy
+  task automatic test_contested();
+    int first_other;
+    int freed_cycle;
+    burn_credits(PIPE_ALU);
+    for (int i = 0; i < NUM_CU / 2 - 1; i++) begin
+      push_alloc(0, make_issue(0, 2 * (i % LW), UNIT_ALU, 3'b000, 0, 0, 0, '1));
+    end
+    first_other = next_id;
+    for (int i = 0; i < NUM_CU / 2; i++) begin
+      push_alloc(1, make_issue(1, 1 + 2 * (i % LW), UNIT_ALU, 3'b000, 0, 0, 0, '1));
+    end
+    steps(NUM_CU + 4);
+    if (held[0] != NUM_CU / 2 - 1 || held[1] != NUM_CU / 2 || last_available != 2'b01) begin
+      fail($sformatf("contested: holding %0d and %0d, offer %b", held[0], held[1], last_available));
+    end
+    if (last_spare != '0) begin
+      fail($sformatf("contested: spare hint %b with one unit free", last_spare));
+    end
+
+    // Scheduler 0 takes the last unit
+    push_alloc(0, make_issue(0, 0, UNIT_ALU, 3'b000, 0, 0, 0, '1));
+    steps(3);
+    if (last_available != '0) begin
+      fail($sformatf("contested: offer %b with every unit held", last_available));
+    end
+
+    // A unit of scheduler 1 leaves, and from the next cycle it is offered
+    // to scheduler 1 alone
+    credit_q[1][PIPE_ALU] = 1;
+    wait_dispatch(first_other, "contested");
+    freed_cycle = records[first_other].first_dispatch - 1;
+    if (available_log[freed_cycle] != '0 || available_log[freed_cycle+1] != 2'b10) begin
+      fail($sformatf(
+           "contested: offer %b when freed, %b after",
+           available_log[freed_cycle],
+           available_log[freed_cycle+1]
+           ));
+    end
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      credit_rate[pipe] = 100;
+    end
+    drain("contested");
+  endtask
+
+  // A writeback and a collector read meet on one bank. The read wins a
+  // plain write and the write goes in the next cycle. An urgent write wins
+  // and the read goes in the next cycle. Later reads see the new values.
+  task automatic test_bank_contention();
+    int id;
+    int warp;
+    int first_register;
+    int second_register;
+    int bank;
+    int alloc_cycle;
+    quiet();
+    warp            = NUM_SCHED;
+    first_register  = 6;
+    second_register = first_register + NUM_BANKS;
+    bank            = bank_of(warp, first_register);
+
+    // Read wins
+    push_alloc(0, make_issue(0, warp, UNIT_ALU, 3'b001, first_register, 0, 0, '1));
+    id = last_id();
+    while (!records.exists(id)) step();
+    alloc_cycle = records[id].alloc_cycle;
+    write_q[bank].push_back(full_write(warp, second_register));
+    drain("read wins");
+    if (records[id].first_dispatch - alloc_cycle != 5 || write_cycle[bank] != alloc_cycle + 3) begin
+      fail($sformatf(
+           "read wins: dispatched %0d, RAM write %0d cycles after allocation",
+           records[id].first_dispatch - alloc_cycle,
+           write_cycle[bank] - alloc_cycle
+           ));
+    end
+
+    // Urgent write wins
+    push_alloc(0, make_issue(0, warp, UNIT_ALU, 3'b001, second_register, 0, 0, '1));
+    id = last_id();
+    while (!records.exists(id)) step();
+    alloc_cycle = records[id].alloc_cycle;
+    write_q[bank].push_back(full_write(warp, first_register));
+    urgent_force[bank] = 1'b1;
+    step();
+    urgent_force = '0;
+    drain("write wins");
+    if (records[id].first_dispatch - alloc_cycle != 6 || write_cycle[bank] != alloc_cycle + 2) begin
+      fail($sformatf(
+           "write wins: dispatched %0d, RAM write %0d cycles after allocation",
+           records[id].first_dispatch - alloc_cycle,
+           write_cycle[bank] - alloc_cycle
+           ));
+    end
+
+    // Both registers read back through the model
+    push_alloc(0, make_issue(0, warp, UNIT_SFU, 3'b011, first_register, second_register, 0, '1));
+    drain("read back");
+  endtask
+
+  // Dual: a scheduler never holds more than twelve units, counted from
+  // registered occupancy
   task automatic test_cap();
+    int first_id;
+    int freed_cycle;
     burn_credits(PIPE_SFU);
+    first_id = next_id;
     for (int i = 0; i < MAX_CU_PER_SCHED_DUAL + 2; i++) begin
       push_alloc(0, make_issue(0, 2 * (i % LW), UNIT_SFU, 3'b000, 0, 0, 0, '1));
     end
     steps(20);
     if (held[0] != MAX_CU_PER_SCHED_DUAL || last_available[0] || !last_available[NUM_SCHED-1]) begin
       fail($sformatf("cap: scheduler 0 holds %0d, available %b", held[0], last_available));
+    end
+    if (last_spare[0] || !last_spare[NUM_SCHED-1]) begin
+      fail($sformatf("cap: spare hint %b", last_spare));
+    end
+
+    // One unit leaves: still refused in that cycle, offered in the next
+    credit_q[0][PIPE_SFU] = 1;
+    wait_dispatch(first_id, "cap");
+    freed_cycle = records[first_id].first_dispatch - 1;
+    if (available_log[freed_cycle][0] || !available_log[freed_cycle+1][0]) begin
+      fail($sformatf(
+           "cap: offer %b when freed, %b after",
+           available_log[freed_cycle],
+           available_log[freed_cycle+1]
+           ));
+    end
+    steps(2);
+    if (held[0] != MAX_CU_PER_SCHED_DUAL || last_available[0]) begin
+      fail($sformatf("cap: scheduler 0 holds %0d after the refill", held[0]));
     end
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
       credit_rate[pipe] = 100;
@@ -1162,21 +1373,26 @@ module tb_collector_env
     ldst_ws_accept_valid_d = '0;
     ldst_ws_reject_mask_d  = '0;
     rs_oc_branch_ready_d   = '0;
-    wb_rf_write_valid_w    = '0;
-    wb_rf_write_row_w      = '0;
-    wb_rf_write_mask_w     = '0;
-    wb_rf_write_data_w     = '0;
-    reads_seen             = 0;
-    reads_expected         = 0;
-    collected_sum          = 0;
-    collecting_sum         = 0;
-    conflict_sum           = 0;
-    sourced_allocs         = 0;
-    replays_sent           = 0;
-    replays_seen           = 0;
-    dispatch_count         = 0;
-    branch_count           = 0;
-    warp_pool              = 1;
+    wb_rf_write_valid_c2   = '0;
+    wb_rf_write_row_c2     = '0;
+    wb_rf_write_mask_c2    = '0;
+    wb_rf_write_data_c2    = '0;
+    last_read_grant        = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      write_c1[b]    = 1'b0;
+      write_cycle[b] = -1;
+    end
+    reads_seen     = 0;
+    reads_expected = 0;
+    collected_sum  = 0;
+    collecting_sum = 0;
+    conflict_sum   = 0;
+    sourced_allocs = 0;
+    replays_sent   = 0;
+    replays_seen   = 0;
+    dispatch_count = 0;
+    branch_count   = 0;
+    warp_pool      = 1;
     for (int w = 0; w < NUM_WARPS; w++) begin
       wc_oc_reg_base_x[w] = row_of(w, 0);
       for (int r = 0; r < REGS; r++) begin
@@ -1214,7 +1430,7 @@ module tb_collector_env
         write_q[bank_of(w, r)].push_back(full_write(w, r));
       end
     end
-    steps(NUM_WARPS * ROWS_PER_WARP + 2);
+    steps(NUM_WARPS * ROWS_PER_WARP + 3);
 
     test_credits();
     $display("[%s] credits passed at cycle %0d", NAME, cycle);
@@ -1234,7 +1450,11 @@ module tb_collector_env
     $display("[%s] branch passed at cycle %0d", NAME, cycle);
     test_reuse();
     $display("[%s] reuse passed at cycle %0d", NAME, cycle);
+    test_bank_contention();
+    $display("[%s] bank contention passed at cycle %0d", NAME, cycle);
     if (NUM_SCHED == 2) begin
+      test_contested();
+      $display("[%s] contested unit passed at cycle %0d", NAME, cycle);
       test_cap();
       $display("[%s] cap passed at cycle %0d", NAME, cycle);
     end

@@ -29,6 +29,7 @@ module tb_writeback
     int          bank;
     int          row;
     lane_count_t count;
+    bit          drop;
   } model_entry_t;
 
   typedef struct {
@@ -62,10 +63,10 @@ module tb_writeback
   logic      [NUM_WARPS-1:0][PWT_ENTRIES-1:0] sb_wb_entry_valid_x;
   logic      [NUM_BANKS-1:0]                  wb_oc_urgent_c1;
   logic      [NUM_BANKS-1:0]                  oc_wb_read_grant_c1;
-  logic      [NUM_BANKS-1:0]                  wb_rf_write_valid_w;
-  row_t      [NUM_BANKS-1:0]                  wb_rf_write_row_w;
-  mask_t     [NUM_BANKS-1:0]                  wb_rf_write_mask_w;
-  row_data_t [NUM_BANKS-1:0]                  wb_rf_write_data_w;
+  logic      [NUM_BANKS-1:0]                  wb_rf_write_valid_c2;
+  row_t      [NUM_BANKS-1:0]                  wb_rf_write_row_c2;
+  mask_t     [NUM_BANKS-1:0]                  wb_rf_write_mask_c2;
+  row_data_t [NUM_BANKS-1:0]                  wb_rf_write_data_c2;
   logic      [NUM_BANKS-1:0]                  wb_sb_release_valid_w;
   release_t  [NUM_BANKS-1:0]                  wb_sb_release_w;
   logic                                       wb_cr_perr_valid_x;
@@ -84,10 +85,10 @@ module tb_writeback
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_w  (wb_rf_write_valid_w),
-      .wb_rf_write_row_w    (wb_rf_write_row_w),
-      .wb_rf_write_mask_w   (wb_rf_write_mask_w),
-      .wb_rf_write_data_w   (wb_rf_write_data_w),
+      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
+      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
+      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
+      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)
@@ -115,6 +116,16 @@ module tb_writeback
   int                                              head_wait        [NUM_FIFOS];
   int                                              head_age         [NUM_FIFOS];
   bit                                              drive_valid      [NUM_FIFOS];
+
+  // Selection of the previous cycle, resolved when its RAM write is seen
+  bit                                              inflight         [NUM_FIFOS];
+  bit                                              cand_was_valid   [NUM_FIFOS];
+  bit                                              discard_prev     [NUM_FIFOS];
+  model_entry_t                                    cand_prev        [NUM_FIFOS];
+  bit                                              allowed_prev     [NUM_BANKS] [    NUM_FIFOS];
+  bit                                              eligible_prev    [NUM_BANKS];
+  bit                                              urgent_prev      [NUM_BANKS];
+  bit                                              read_prev        [NUM_BANKS];
   wb_t                                             drive_item       [NUM_FIFOS];
   bit                                              perr_expected;
 
@@ -165,9 +176,21 @@ module tb_writeback
     return data;
   endfunction
 
+  // The candidate is the head, or the entry behind it while the head is
+  // in flight to its RAM write. A full FIFO with a head in flight has room
+  // in the next cycle, so fullness alone does not make that candidate urgent.
+  function automatic int cand_index(int fifo);
+    return inflight[fifo] ? 1 : 0;
+  endfunction
+
+  function automatic bit cand_valid(int fifo);
+    return model_fifo[fifo].size() > cand_index(fifo);
+  endfunction
+
   function automatic bit head_is_urgent(int fifo);
-    if (model_fifo[fifo].size() == 0) return 1'b0;
-    return (model_fifo[fifo].size() == WB_FIFO_DEPTH) || (head_wait[fifo] >= URGENT_WAIT);
+    if (!cand_valid(fifo) || model_fifo[fifo][cand_index(fifo)].drop) return 1'b0;
+    return (model_fifo[fifo].size() == WB_FIFO_DEPTH && !inflight[fifo])
+        || (head_wait[fifo] >= URGENT_WAIT);
   endfunction
 
   // Scoreboard allocation for one instruction
@@ -271,9 +294,18 @@ module tb_writeback
     for (int f = 0; f < NUM_FIFOS; f++) begin
       source_queue[f].delete();
       model_fifo[f].delete();
-      head_wait[f]   = 0;
-      head_age[f]    = 0;
-      drive_valid[f] = 1'b0;
+      head_wait[f]      = 0;
+      head_age[f]       = 0;
+      drive_valid[f]    = 1'b0;
+      inflight[f]       = 1'b0;
+      cand_was_valid[f] = 1'b0;
+      discard_prev[f]   = 1'b0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      eligible_prev[b] = 1'b0;
+      urgent_prev[b]   = 1'b0;
+      read_prev[b]     = 1'b0;
+      for (int f = 0; f < NUM_FIFOS; f++) allowed_prev[b][f] = 1'b0;
     end
     perr_expected = 1'b0;
   endfunction
@@ -321,7 +353,7 @@ module tb_writeback
 
   task automatic check_reset_outputs();
     if (ws_pipe_wb_ready_w != '0) $fatal(1, "ready high in reset");
-    if (wb_rf_write_valid_w != '0) $fatal(1, "bank write in reset");
+    if (wb_rf_write_valid_c2 != '0) $fatal(1, "bank write in reset");
     if (wb_sb_release_valid_w != '0) $fatal(1, "release in reset");
     if (wb_oc_urgent_c1 != '0) $fatal(1, "urgent in reset");
     if (wb_cr_perr_valid_x) $fatal(1, "protocol error in reset");
@@ -330,24 +362,96 @@ module tb_writeback
   task automatic check_cycle();
     logic         [NUM_BANKS-1:0] model_urgent;
     bit                           urgent_fifo  [NUM_FIFOS];
-    bit                           was_empty    [NUM_FIFOS];
-    bit                           popped       [NUM_FIFOS];
+    bit                           selected     [NUM_FIFOS];
     bit                           pushed       [NUM_FIFOS];
     model_entry_t                 push_entry   [NUM_FIFOS];
-    model_entry_t                 head         [NUM_FIFOS];
+    model_entry_t                 cand         [NUM_FIFOS];
+    bit                           valid_now    [NUM_FIFOS];
     bit                           drop_now;
 
     drop_now = 1'b0;
 
-    // Urgency from model state
+    // RAM writes and releases of the previous cycle's selection (C2)
+    for (int f = 0; f < NUM_FIFOS; f++) selected[f] = discard_prev[f];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int found;
+      if (wb_rf_write_valid_c2[b] !== eligible_prev[b]) begin
+        $fatal(1, "cycle %0d: bank %0d write %b, expected %b", cycle, b, wb_rf_write_valid_c2[b],
+               eligible_prev[b]);
+      end
+      if (wb_sb_release_valid_w[b] !== eligible_prev[b]) begin
+        $fatal(1, "cycle %0d: bank %0d release %b, expected %b", cycle, b,
+               wb_sb_release_valid_w[b], eligible_prev[b]);
+      end
+      if (!eligible_prev[b]) continue;
+
+      found = -1;
+      for (int f = 0; f < NUM_FIFOS; f++) begin
+        if (!allowed_prev[b][f]) continue;
+        if ((int'(wb_rf_write_row_c2[b]) == cand_prev[f].row) &&
+            (wb_rf_write_mask_c2[b] == cand_prev[f].wb.mask) &&
+            (wb_rf_write_data_c2[b] == cand_prev[f].wb.data) &&
+            (wb_sb_release_w[b].warp == cand_prev[f].wb.warp) &&
+            (wb_sb_release_w[b].tag == cand_prev[f].wb.tag) &&
+            (wb_sb_release_w[b].count == cand_prev[f].count)) begin
+          found = f;
+        end
+      end
+      if (found < 0) begin
+        $fatal(1, "cycle %0d: bank %0d write row %0d warp %0d tag %0d matches no eligible head",
+               cycle, b, wb_rf_write_row_c2[b], wb_sb_release_w[b].warp, wb_sb_release_w[b].tag);
+      end
+      if (selected[found]) $fatal(1, "cycle %0d: FIFO %0d head written twice", cycle, found);
+      selected[found] = 1'b1;
+      if (urgent_prev[b] && read_prev[b]) urgent_over_read++;
+      write_log.push_back('{cycle, found, b, wb_sb_release_w[b].warp, wb_sb_release_w[b].tag,
+                          urgent_prev[b], read_prev[b]});
+
+      // Bank RAM
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (wb_rf_write_mask_c2[b][lane]) begin
+          bank_ram[b][wb_rf_write_row_c2[b]][lane] = wb_rf_write_data_c2[b][lane];
+        end
+      end
+
+      // Release in the cycle of the RAM write
+      begin
+        int warp;
+        int tag;
+        warp = int'(cand_prev[found].wb.warp);
+        tag  = int'(cand_prev[found].wb.tag);
+        sb_remaining[warp][tag] -= int'(cand_prev[found].count);
+        if (sb_remaining[warp][tag] < 0) $fatal(1, "warp %0d tag %0d over-released", warp, tag);
+        if (sb_remaining[warp][tag] == 0) begin
+          sb_valid[warp][tag] = 1'b0;
+          reg_busy[warp][sb_reg[warp][tag]] = 1'b0;
+        end
+      end
+    end
+
+    // Head wait of the previous cycle, and the fairness bound
+    for (int f = 0; f < NUM_FIFOS; f++) begin
+      if (selected[f] || !cand_was_valid[f]) begin
+        head_wait[f] = 0;
+        head_age[f]  = 0;
+      end else begin
+        if (head_wait[f] < URGENT_WAIT) head_wait[f]++;
+        head_age[f]++;
+        if (head_age[f] > AGE_LIMIT) begin
+          $fatal(1, "cycle %0d: FIFO %0d head waited %0d cycles", cycle, f, head_age[f]);
+        end
+      end
+      inflight[f] = selected[f];
+    end
+
+    // Candidates and urgency from model state (C1)
     model_urgent = '0;
     for (int f = 0; f < NUM_FIFOS; f++) begin
+      valid_now[f]   = cand_valid(f);
       urgent_fifo[f] = head_is_urgent(f);
-      was_empty[f]   = model_fifo[f].size() == 0;
-      if (!was_empty[f]) head[f] = model_fifo[f][0];
-      popped[f] = 1'b0;
-      pushed[f] = 1'b0;
-      if (urgent_fifo[f]) model_urgent[model_fifo[f][0].bank] = 1'b1;
+      pushed[f]      = 1'b0;
+      if (valid_now[f]) cand[f] = model_fifo[f][cand_index(f)];
+      if (urgent_fifo[f]) model_urgent[cand[f].bank] = 1'b1;
     end
     if (wb_oc_urgent_c1 !== model_urgent) begin
       $fatal(1, "cycle %0d: urgent %b, expected %b", cycle, wb_oc_urgent_c1, model_urgent);
@@ -369,13 +473,14 @@ module tb_writeback
           entry_ok = (int'(wb.warp) < NUM_WARPS) && (int'(wb.tag) < PWT_ENTRIES) &&
                      sb_wb_entry_valid_x[wb.warp][wb.tag];
           accept_log.push_back('{cycle, f, wb.warp, wb.tag, !entry_ok});
-          if (entry_ok) begin
-            pushed[f]           = 1'b1;
-            push_entry[f].wb    = wb;
-            push_entry[f].bank  = bank_of(int'(wb.warp), int'(wb.dst));
-            push_entry[f].row   = row_of(int'(wb.warp), int'(wb.dst));
-            push_entry[f].count = popcount(wb.mask);
-          end else begin
+          // A dropped writeback still takes a FIFO place until it leaves
+          pushed[f]           = 1'b1;
+          push_entry[f].wb    = wb;
+          push_entry[f].bank  = bank_of(int'(wb.warp), int'(wb.dst));
+          push_entry[f].row   = entry_ok ? row_of(int'(wb.warp), int'(wb.dst)) : 0;
+          push_entry[f].count = popcount(wb.mask);
+          push_entry[f].drop  = !entry_ok;
+          if (!entry_ok) begin
             drop_now = 1'b1;
             drops++;
           end
@@ -384,85 +489,29 @@ module tb_writeback
       end
     end
 
-    // Bank writes
+    // Bank write selection (C1), seen at the RAM in the next cycle
+    for (int f = 0; f < NUM_FIFOS; f++) begin
+      discard_prev[f]   = valid_now[f] && cand[f].drop;
+      cand_was_valid[f] = valid_now[f];
+      if (valid_now[f]) cand_prev[f] = cand[f];
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       bit any_target;
-      bit eligible;
-      int found;
       any_target = 1'b0;
       for (int f = 0; f < NUM_FIFOS; f++) begin
-        if (!was_empty[f] && head[f].bank == b) any_target = 1'b1;
+        allowed_prev[b][f] = valid_now[f] && !cand[f].drop && cand[f].bank == b
+                          && (!model_urgent[b] || urgent_fifo[f]);
+        if (valid_now[f] && !cand[f].drop && cand[f].bank == b) any_target = 1'b1;
       end
-      eligible = any_target && (!oc_wb_read_grant_c1[b] || model_urgent[b]);
-      if (wb_rf_write_valid_w[b] !== eligible) begin
-        $fatal(1, "cycle %0d: bank %0d write %b, expected %b", cycle, b, wb_rf_write_valid_w[b],
-               eligible);
-      end
-      if (wb_sb_release_valid_w[b] !== eligible) begin
-        $fatal(1, "cycle %0d: bank %0d release %b, expected %b", cycle, b,
-               wb_sb_release_valid_w[b], eligible);
-      end
-      if (any_target && !eligible) read_over_head++;
-
-      if (eligible) begin
-        found = -1;
-        for (int f = 0; f < NUM_FIFOS; f++) begin
-          if (was_empty[f] || head[f].bank != b) continue;
-          if (model_urgent[b] && !urgent_fifo[f]) continue;
-          if ((int'(wb_rf_write_row_w[b]) == head[f].row) &&
-              (wb_rf_write_mask_w[b] == head[f].wb.mask) &&
-              (wb_rf_write_data_w[b] == head[f].wb.data) &&
-              (wb_sb_release_w[b].warp == head[f].wb.warp) &&
-              (wb_sb_release_w[b].tag == head[f].wb.tag) &&
-              (wb_sb_release_w[b].count == head[f].count)) begin
-            found = f;
-          end
-        end
-        if (found < 0) begin
-          $fatal(1, "cycle %0d: bank %0d write row %0d warp %0d tag %0d matches no eligible head",
-                 cycle, b, wb_rf_write_row_w[b], wb_sb_release_w[b].warp, wb_sb_release_w[b].tag);
-        end
-        if (model_urgent[b] && read_want[b]) urgent_over_read++;
-        write_log.push_back('{cycle, found, b, wb_sb_release_w[b].warp, wb_sb_release_w[b].tag,
-                            model_urgent[b], read_want[b]});
-
-        // Bank RAM
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (wb_rf_write_mask_w[b][lane]) begin
-            bank_ram[b][wb_rf_write_row_w[b]][lane] = wb_rf_write_data_w[b][lane];
-          end
-        end
-
-        // Release
-        begin
-          int warp;
-          int tag;
-          void'(model_fifo[found].pop_front());
-          popped[found] = 1'b1;
-          warp = int'(head[found].wb.warp);
-          tag = int'(head[found].wb.tag);
-          sb_remaining[warp][tag] -= int'(head[found].count);
-          if (sb_remaining[warp][tag] < 0) $fatal(1, "warp %0d tag %0d over-released", warp, tag);
-          if (sb_remaining[warp][tag] == 0) begin
-            sb_valid[warp][tag] = 1'b0;
-            reg_busy[warp][sb_reg[warp][tag]] = 1'b0;
-          end
-        end
-      end
+      eligible_prev[b] = any_target && (!oc_wb_read_grant_c1[b] || model_urgent[b]);
+      urgent_prev[b]   = model_urgent[b];
+      read_prev[b]     = read_want[b];
+      if (any_target && !eligible_prev[b]) read_over_head++;
     end
 
-    // Head wait, and the fairness bound
+    // Heads in flight leave at the end of their RAM write cycle
     for (int f = 0; f < NUM_FIFOS; f++) begin
-      if (popped[f] || was_empty[f]) begin
-        head_wait[f] = 0;
-        head_age[f]  = 0;
-      end else begin
-        if (head_wait[f] < URGENT_WAIT) head_wait[f]++;
-        head_age[f]++;
-        if (head_age[f] > AGE_LIMIT) begin
-          $fatal(1, "cycle %0d: FIFO %0d head waited %0d cycles", cycle, f, head_age[f]);
-        end
-      end
+      if (inflight[f]) void'(model_fifo[f].pop_front());
       if (pushed[f]) model_fifo[f].push_back(push_entry[f]);
     end
 
@@ -603,9 +652,9 @@ module tb_writeback
     source_queue[fifo_of(0, PIPE_ALU)].push_back(make_wb(warp, 0, register, mask, data));
     wait_writes(warp, 0, 1, cycles);
     accepted = accept_cycle(warp, 0);
-    if (cycles[0] != accepted + 1 + longint'(URGENT_WAIT)) begin
+    if (cycles[0] != accepted + 2 + longint'(URGENT_WAIT)) begin
       $fatal(1, "young head: written %0d cycles after entry, expected %0d", cycles[0] - accepted,
-             1 + URGENT_WAIT);
+             2 + URGENT_WAIT);
     end
     drain("young head");
 
@@ -618,11 +667,12 @@ module tb_writeback
     source_queue[fifo_of(0, PIPE_ALU)].push_back(make_wb(warp, 1, register, mask, data));
     wait_writes(warp, 1, 1, cycles);
     accepted = accept_cycle(warp, 1);
-    if (cycles[0] != accepted + 1) begin
-      $fatal(1, "idle bank: written %0d cycles after entry, expected 1", cycles[0] - accepted);
+    if (cycles[0] != accepted + 2) begin
+      $fatal(1, "idle bank: written %0d cycles after entry, expected 2", cycles[0] - accepted);
     end
     drain("idle bank");
-    $display("young head: read wins for %0d cycles, idle bank writes next cycle", URGENT_WAIT);
+    $display("young head: read wins for %0d cycles, idle bank writes two cycles after entry",
+             URGENT_WAIT);
   endtask
 
   // --------------------------------------------------------------------------
@@ -662,9 +712,9 @@ module tb_writeback
     end
 
     // The full FIFO wins at once, then each new head waits out the limit
-    if (written[0] != first_accept + longint'(WB_FIFO_DEPTH)) begin
+    if (written[0] != first_accept + longint'(WB_FIFO_DEPTH) + 1) begin
       $fatal(1, "full FIFO: first write %0d cycles after entry, expected %0d",
-             written[0] - first_accept, WB_FIFO_DEPTH);
+             written[0] - first_accept, WB_FIFO_DEPTH + 1);
     end
     for (int i = 1; i < WB_FIFO_DEPTH; i++) begin
       if (written[i] != written[i-1] + 1 + longint'(URGENT_WAIT)) begin
