@@ -22,7 +22,7 @@ module yws_tests
   localparam int WARM_UP = 2_000;
   localparam int WINDOW = 20_000;
   localparam real IPC_TARGET = NUM_SCHED == 1 ? 0.85 : 1.6;
-  localparam real LATENCY_MINIMUM = 2.0;
+  localparam real LATENCY_MINIMUM = 3.0;
   localparam real LATENCY_MARGIN = 1.5;
   localparam int STRAIGHT_LENGTH = 200;
   localparam int SMOKE_WARPS = 4;
