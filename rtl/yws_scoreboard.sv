@@ -32,7 +32,9 @@ module yws_scoreboard
 
     // Ready terms
     output logic [LW-1:0][SLOTS-1:0] sb_sch_dep_clear_i,
+    output logic [LW-1:0][SLOTS-1:0] sb_sch_cross_i,
     output logic [LW-1:0]            sb_sch_free_valid_i,
+    output logic [LW-1:0]            sb_sch_free_two_i,
     output tag_t [LW-1:0]            sb_sch_free_tag_i,
 
     // Release at the register-file write
@@ -293,6 +295,10 @@ module yws_scoreboard
       assign sb_sch_dep_clear_i[w][s] = ~|dep_q[w][s];
     end
 
+    entry_mask_t free_mask;
+
+    assign free_mask = ~entry_valid_q[w];
+
     // Lowest free entry
     always_comb begin
       sb_sch_free_tag_i[w] = '0;
@@ -304,9 +310,13 @@ module yws_scoreboard
     end
 
     assign sb_sch_free_valid_i[w] = ~&entry_valid_q[w];
+
+    // A second free entry remains once the lowest is cleared
+    assign sb_sch_free_two_i[w]   = |(free_mask & (free_mask - entry_mask_t'(1)));
     assign sb_wc_pending_x[w]     = |entry_valid_q[w];
   end
 
   assign sb_wb_entry_valid_x = entry_valid_q;
+  assign sb_sch_cross_i      = cross_q;
 
 endmodule

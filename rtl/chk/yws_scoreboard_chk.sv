@@ -23,6 +23,7 @@ module yws_scoreboard_chk
     input reg_t                                                          sch_sb_issue_dst_i,
     input tag_t                                                          sch_sb_issue_tag_i,
     input logic        [       LW-1:0]                                   sb_sch_free_valid_i,
+    input logic        [       LW-1:0]                                   sb_sch_free_two_i,
     input tag_t        [       LW-1:0]                                   sb_sch_free_tag_i,
     input logic        [NUM_BANKS-1:0]                                   wb_sb_release_valid_w,
     input release_t    [NUM_BANKS-1:0]                                   wb_sb_release_w,
@@ -148,6 +149,20 @@ module yws_scoreboard_chk
   // ==========================================================================
   // Masks
   // ==========================================================================
+
+  // Free entries as seen by the selection
+  logic free_two_wrong_x;
+
+  always_comb begin
+    free_two_wrong_x = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      free_two_wrong_x |= sb_sch_free_two_i[w] != ($countones(~entry_valid_q[w]) >= 2);
+    end
+  end
+
+  a_free_two :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_two_wrong_x)
+  else $error("at-least-two-free flag disagrees with the entry table");
 
   a_dep_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !dep_orphan_x)

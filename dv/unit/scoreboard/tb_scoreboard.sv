@@ -32,7 +32,9 @@ module tb_scoreboard;
   tag_t                                         sch_sb_issue_tag_i;
   lane_count_t                                  sch_sb_issue_count_i;
   logic        [       LW-1:0][      SLOTS-1:0] sb_sch_dep_clear_i;
+  logic        [       LW-1:0][      SLOTS-1:0] sb_sch_cross_i;
   logic        [       LW-1:0]                  sb_sch_free_valid_i;
+  logic        [       LW-1:0]                  sb_sch_free_two_i;
   tag_t        [       LW-1:0]                  sb_sch_free_tag_i;
   logic        [NUM_BANKS-1:0]                  wb_sb_release_valid_w;
   release_t    [NUM_BANKS-1:0]                  wb_sb_release_w;
@@ -57,7 +59,9 @@ module tb_scoreboard;
       .sch_sb_issue_tag_i   (sch_sb_issue_tag_i),
       .sch_sb_issue_count_i (sch_sb_issue_count_i),
       .sb_sch_dep_clear_i   (sb_sch_dep_clear_i),
+      .sb_sch_cross_i       (sb_sch_cross_i),
       .sb_sch_free_valid_i  (sb_sch_free_valid_i),
+      .sb_sch_free_two_i    (sb_sch_free_two_i),
       .sb_sch_free_tag_i    (sb_sch_free_tag_i),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
@@ -122,6 +126,20 @@ module tb_scoreboard;
       if (!m_valid[w][e]) return e;
     end
     return -1;
+  endfunction
+
+  function automatic int free_count(input int w);
+    int count;
+    count = 0;
+    for (int e = 0; e < PWT_ENTRIES; e++) begin
+      if (!m_valid[w][e]) count++;
+    end
+    return count;
+  endfunction
+
+  // The other slot reads or writes the destination of slot s
+  function automatic bit crossed(input int w, input int s);
+    return m_fields[w][s].dst_valid && uses(m_fields[w][1-s], m_fields[w][s].dst);
   endfunction
 
   function automatic bit dep_empty(input int w, input int s);
@@ -293,9 +311,18 @@ module tb_scoreboard;
         if (sb_sch_dep_clear_i[w][s] !== dep_empty(w, s)) begin
           fail($sformatf("warp %0d slot %0d dep_clear %0b", w, s, sb_sch_dep_clear_i[w][s]));
         end
+        if (sb_sch_cross_i[w][s] !== crossed(w, s)) begin
+          fail($sformatf(
+               "warp %0d slot %0d cross %0b, model %0b", w, s, sb_sch_cross_i[w][s], crossed(w, s)
+               ));
+        end
       end
       if (sb_sch_free_valid_i[w] !== (free_tag >= 0)) begin
         fail($sformatf("warp %0d free_valid %0b", w, sb_sch_free_valid_i[w]));
+      end
+      if (sb_sch_free_two_i[w] !== (free_count(w) >= 2)) begin
+        fail($sformatf("warp %0d free_two %0b with %0d free", w, sb_sch_free_two_i[w], free_count(w)
+             ));
       end
       if (free_tag >= 0 && int'(sb_sch_free_tag_i[w]) != free_tag) begin
         fail($sformatf("warp %0d free_tag %0d, model %0d", w, sb_sch_free_tag_i[w], free_tag));
@@ -506,6 +533,52 @@ module tb_scoreboard;
     expect_clear(10, 0, 1'b1, "combined case released");
     drive_issue(10, 0, 1);
     step();
+    step();
+
+    // Back-to-back issue of independent instructions of one warp
+    drive_fill(11, 0, make_uop(1, 1, 3'b011, 2, 3, 0));
+    step();
+    drive_fill(11, 1, make_uop(1, 4, 3'b101, 5, 0, 6));
+    step();
+    if (sb_sch_cross_i[11] !== 2'b00) $fatal(1, "independent slots marked crossed");
+    drive_issue(11, 0, 32);
+    drive_fill(11, 0, make_uop(1, 7, 3'b001, 8, 0, 0));
+    step();
+    expect_clear(11, 1, 1'b1, "independent second instruction");
+    drive_issue(11, 1, 32);
+    step();
+    expect_clear(11, 0, 1'b1, "independent third instruction");
+    if (sb_sch_free_two_i[11] !== 1'b1) $fatal(1, "four free entries not reported as two");
+
+    // Back-to-back blocked when the second reads the first's destination
+    drive_fill(11, 1, make_uop(0, 0, 3'b010, 0, 7, 0));
+    step();
+    if (sb_sch_cross_i[11] !== 2'b01) $fatal(1, "reader of slot 0 destination not marked");
+    drive_issue(11, 0, 16);
+    step();
+    expect_clear(11, 1, 1'b0, "reader behind a same-warp write");
+    drive_release(0, 11, 0, 32);
+    drive_release(1, 11, 1, 32);
+    step();
+    drive_release(2, 11, 2, 16);
+    step();
+    expect_clear(11, 1, 1'b1, "reader released");
+    drive_issue(11, 1, 1);
+    step();
+
+    // Free-entry counts down to none
+    for (int k = 0; k < PWT_ENTRIES; k++) begin
+      drive_fill(12, k % 2, make_uop(1, 10 + k, 3'b000, 0, 0, 0));
+      step();
+      drive_issue(12, k % 2, 4);
+      step();
+    end
+    if (sb_sch_free_valid_i[12] !== 1'b0 || sb_sch_free_two_i[12] !== 1'b0) begin
+      $fatal(1, "full warp reports a free entry");
+    end
+    for (int k = 0; k < NUM_BANKS; k++) drive_release(k, 12, k, 4);
+    step();
+    for (int k = NUM_BANKS; k < PWT_ENTRIES; k++) drive_release(k - NUM_BANKS, 12, k, 4);
     step();
   endtask
 
