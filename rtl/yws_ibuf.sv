@@ -40,6 +40,12 @@ module yws_ibuf
     output uop_t        [LW-1:0] ib_sch_head_uop_i,
     output slot_fault_e [LW-1:0] ib_sch_head_fault_i,
 
+    // Slots behind the heads
+    output logic        [LW-1:0] ib_sch_other_valid_i,
+    output pc_t         [LW-1:0] ib_sch_other_pc_i,
+    output uop_t        [LW-1:0] ib_sch_other_uop_i,
+    output slot_fault_e [LW-1:0] ib_sch_other_fault_i,
+
     // Issue
     input logic  sch_ib_pop_valid_i,
     input warp_t sch_ib_pop_warp_i,
@@ -88,23 +94,49 @@ module yws_ibuf
   fetch_req_t                      req_q;
   logic        [LW-1:0]            rr_above_q;
 
+  logic                            rsp_valid_q;
+  fetch_rsp_t                      rsp_q;
+
+  // ==========================================================================
+  // Fetch response register
+  // ==========================================================================
+
+  // The response is registered at the port and used only from the register
+  logic                            rsp_accept_r0;
+
+  assign ws_fe_rsp_ready_r = rst_n;
+  assign rsp_accept_r0     = fe_ws_rsp_valid_r & ws_fe_rsp_ready_r;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_accept_r0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_accept_r0) begin
+      rsp_q <= fe_ws_rsp_r;
+    end
+  end
+
   // ==========================================================================
   // Per-warp events
   // ==========================================================================
 
-  ib_tag_t                         rsp_tag_r;
-  logic                            rsp_accept_r;
-  logic        [LW-1:0]            redirect_hit_x;
-  logic        [LW-1:0]            launch_hit_x;
-  logic        [LW-1:0]            restart_hit_x;
-  logic        [LW-1:0]            rsp_hit_r;
-  logic        [LW-1:0]            fill_hit_r;
-  logic        [LW-1:0]            pop_hit_i;
-  logic        [LW-1:0]            reserve_hit_f;
+  ib_tag_t          rsp_tag_r;
+  logic             rsp_accept_r;
+  logic    [LW-1:0] redirect_hit_x;
+  logic    [LW-1:0] launch_hit_x;
+  logic    [LW-1:0] restart_hit_x;
+  logic    [LW-1:0] rsp_hit_r;
+  logic    [LW-1:0] fill_hit_r;
+  logic    [LW-1:0] pop_hit_i;
+  logic    [LW-1:0] reserve_hit_f;
 
-  assign ws_fe_rsp_ready_r = rst_n;
-  assign rsp_tag_r         = ib_tag_t'(fe_ws_rsp_r.tag);
-  assign rsp_accept_r      = fe_ws_rsp_valid_r & ws_fe_rsp_ready_r;
+  assign rsp_tag_r    = ib_tag_t'(rsp_q.tag);
+  assign rsp_accept_r = rsp_valid_q;
 
   always_comb begin
     for (int w = 0; w < LW; w++) begin
@@ -117,7 +149,7 @@ module yws_ibuf
   end
 
   // A response from before the latest redirect or launch is stale. A redirect
-  // in the same cycle also makes the response stale.
+  // in the cycle it leaves the register also makes it stale.
   always_comb begin
     for (int w = 0; w < LW; w++) begin
       fill_hit_r[w] = rsp_hit_r[w] && (rsp_tag_r.epoch == epoch_q[w]) && !restart_hit_x[w];
@@ -135,7 +167,7 @@ module yws_ibuf
   logic        reg_range_r;
   slot_fault_e fill_fault_r;
 
-  assign rsp_uop_r        = fe_ws_rsp_r.uop;
+  assign rsp_uop_r        = rsp_q.uop;
   assign fill_reg_count_r = wc_ib_reg_count_x[index_t'(rsp_tag_r.warp)];
 
   // CTRL keeps only the BRA condition source
@@ -181,6 +213,9 @@ module yws_ibuf
   logic       [LW-1:0] slot_room_f;
   logic       [LW-1:0] eligible_f;
   logic       [LW-1:0] eligible_above_f;
+  logic       [LW-1:0] lowest_above_f;
+  logic       [LW-1:0] lowest_all_f;
+  logic                any_above_f;
   logic       [LW-1:0] pick_onehot_f;
   logic       [LW-1:0] rr_above_d;
   warp_t               pick_warp_f;
@@ -204,36 +239,46 @@ module yws_ibuf
     end
   end
 
-  assign eligible_f       = wc_ib_fetch_enable_x & slot_room_f & ~restart_hit_x;
+  // A warp restarted in this cycle can still be picked. Its request carries
+  // the old epoch and is dropped when it returns.
+  assign eligible_f       = wc_ib_fetch_enable_x & slot_room_f;
   assign eligible_above_f = eligible_f & rr_above_q;
 
   // Round robin from the warp after the last grant
+  yws_lowest_set #(
+      .N(LW)
+  ) u_pick_above (
+      .set_request_x(eligible_above_f),
+      .set_lowest_x (lowest_above_f),
+      .set_any_x    (any_above_f)
+  );
+
+  yws_lowest_set #(
+      .N(LW)
+  ) u_pick_all (
+      .set_request_x(eligible_f),
+      .set_lowest_x (lowest_all_f),
+      .set_any_x    (pick_valid_f)
+  );
+
+  assign pick_onehot_f = any_above_f ? lowest_above_f : lowest_all_f;
+
   always_comb begin
-    logic [LW-1:0] candidates;
-    logic          seen;
-    candidates    = (|eligible_above_f) ? eligible_above_f : eligible_f;
-    pick_onehot_f = '0;
-    pick_warp_f   = '0;
-    seen          = 1'b0;
+    pick_warp_f = '0;
     for (int w = 0; w < LW; w++) begin
-      if (candidates[w] && !seen) begin
-        pick_onehot_f[w] = 1'b1;
-        pick_warp_f      = warp_t'(w);
+      if (pick_onehot_f[w]) begin
+        pick_warp_f = pick_warp_f | warp_t'(w);
       end
-      seen |= candidates[w];
     end
   end
 
-  always_comb begin
-    logic lower;
-    lower = 1'b0;
-    for (int w = 0; w < LW; w++) begin
-      rr_above_d[w] = lower;
-      lower |= pick_onehot_f[w];
-    end
+  // Warps above the pick
+  assign rr_above_d[0] = 1'b0;
+
+  for (genvar w = 1; w < LW; w++) begin : g_above
+    assign rr_above_d[w] = |pick_onehot_f[w-1:0];
   end
 
-  assign pick_valid_f   = |eligible_f;
   assign pick_pc_f      = fetch_pc_q[index_t'(pick_warp_f)];
   assign pick_pc_next_f = pick_pc_f + PC_W'(1);
 
@@ -377,6 +422,12 @@ module yws_ibuf
     assign ib_sch_head_pc_i[w]    = slot_pc_q[w][head_q[w]];
     assign ib_sch_head_uop_i[w]   = slot_uop_q[w][head_q[w]];
     assign ib_sch_head_fault_i[w] = slot_fault_q[w][head_q[w]];
+
+    // Other slot
+    assign ib_sch_other_valid_i[w] = slot_valid_q[w][!head_q[w]];
+    assign ib_sch_other_pc_i[w]    = slot_pc_q[w][!head_q[w]];
+    assign ib_sch_other_uop_i[w]   = slot_uop_q[w][!head_q[w]];
+    assign ib_sch_other_fault_i[w] = slot_fault_q[w][!head_q[w]];
 
     assign ib_wc_fetch_busy_x[w]  = |inflight_q[w];
   end

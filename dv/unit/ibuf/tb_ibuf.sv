@@ -39,6 +39,10 @@ module tb_ibuf;
   pc_t         [LW-1:0] ib_sch_head_pc_i;
   uop_t        [LW-1:0] ib_sch_head_uop_i;
   slot_fault_e [LW-1:0] ib_sch_head_fault_i;
+  logic        [LW-1:0] ib_sch_other_valid_i;
+  pc_t         [LW-1:0] ib_sch_other_pc_i;
+  uop_t        [LW-1:0] ib_sch_other_uop_i;
+  slot_fault_e [LW-1:0] ib_sch_other_fault_i;
   logic                 sch_ib_pop_valid_i;
   warp_t                sch_ib_pop_warp_i;
   logic                 rs_ib_redirect_valid_x;
@@ -72,6 +76,10 @@ module tb_ibuf;
       .ib_sch_head_pc_i      (ib_sch_head_pc_i),
       .ib_sch_head_uop_i     (ib_sch_head_uop_i),
       .ib_sch_head_fault_i   (ib_sch_head_fault_i),
+      .ib_sch_other_valid_i  (ib_sch_other_valid_i),
+      .ib_sch_other_pc_i     (ib_sch_other_pc_i),
+      .ib_sch_other_uop_i    (ib_sch_other_uop_i),
+      .ib_sch_other_fault_i  (ib_sch_other_fault_i),
       .sch_ib_pop_valid_i    (sch_ib_pop_valid_i),
       .sch_ib_pop_warp_i     (sch_ib_pop_warp_i),
       .rs_ib_redirect_valid_x(rs_ib_redirect_valid_x),
@@ -167,6 +175,11 @@ module tb_ibuf;
   bit     hold_responses;
   int     last_due;
 
+  // Response taken at the port last cycle, seen by the fill in this one
+  bit     held_valid;
+  fetch_t held;
+  int     stale_requests;
+
   // ==========================================================================
   // Warp state
   // ==========================================================================
@@ -230,19 +243,36 @@ module tb_ibuf;
                  ib_sch_head_fault_i[w].name(), fault.name(), pc);
         end
       end
+      if (ib_sch_other_valid_i[w]) begin
+        uop_t        raw;
+        slot_fault_e fault;
+        pc_t         pc;
+        pc    = next_pop_pc[w] + 1;
+        raw   = program_uop(pc, w * NUM_SCHED + SCHED_ID);
+        fault = fault_of(raw, reg_count[w]);
+        if (!ib_sch_head_valid_i[w]) begin
+          $fatal(1, "cycle %0d warp %0d other slot valid behind an empty head", cycle, w);
+        end
+        if (ib_sch_other_pc_i[w] !== pc || ib_sch_other_uop_i[w] !== normalize(
+                raw
+            ) || ib_sch_other_fault_i[w] !== fault) begin
+          $fatal(1, "cycle %0d warp %0d other slot wrong, expected pc %0h", cycle, w, pc);
+        end
+      end
     end
   endtask
 
-  // Fill is combinational from the response and this cycle's restart
+  // Fill comes from the response registered last cycle, checked against the
+  // epoch now and this cycle's restart
   task automatic check_fill();
     bit   fresh;
     int   w;
     uop_t raw;
     fresh = 1'b0;
     w     = 0;
-    if (fe_ws_rsp_valid_r) begin
-      w = queue[0].warp;
-      fresh = (fe_ws_rsp_r.tag[FETCH_TAG_W-1] == epoch[w]) &&
+    if (held_valid) begin
+      w = held.warp;
+      fresh = (held.tag[FETCH_TAG_W-1] == epoch[w]) &&
               !(rs_ib_redirect_valid_x && int'(rs_ib_redirect_warp_x) == w) &&
               !(wc_ib_launch_valid_x && int'(wc_ib_launch_warp_x) == w);
     end
@@ -250,19 +280,20 @@ module tb_ibuf;
       $fatal(1, "cycle %0d fill valid %0b, expected %0b", cycle, ib_sb_fill_valid_r, fresh);
     end
     if (fresh) begin
-      raw = program_uop(queue[0].pc, w * NUM_SCHED + SCHED_ID);
+      raw = program_uop(held.pc, w * NUM_SCHED + SCHED_ID);
       if (int'(ib_sb_fill_warp_r) != w ||
-          ib_sb_fill_slot_r !== fe_ws_rsp_r.tag[FETCH_TAG_W-2] ||
+          ib_sb_fill_slot_r !== held.tag[FETCH_TAG_W-2] ||
           ib_sb_fill_uop_r !== normalize(
               raw
           )) begin
-        $fatal(1, "cycle %0d fill payload wrong for warp %0d pc %0h", cycle, w, queue[0].pc);
+        $fatal(1, "cycle %0d fill payload wrong for warp %0d pc %0h", cycle, w, held.pc);
       end
       fills[w]++;
       faults[int'(fault_of(raw, reg_count[w]))]++;
-    end else if (fe_ws_rsp_valid_r) begin
+    end else if (held_valid) begin
       stale[w]++;
     end
+    if (held_valid) outstanding[w]--;
   endtask
 
   // ==========================================================================
@@ -272,6 +303,7 @@ module tb_ibuf;
   // A redirect follows a head filled after the previous redirect, so every
   // older fetch of the warp has returned by then
   function automatic bit has_stale(input int w);
+    if (held_valid && held.warp == w && held.tag[FETCH_TAG_W-1] != epoch[w]) return 1'b1;
     foreach (queue[i]) begin
       if (queue[i].warp == w && queue[i].tag[FETCH_TAG_W-1] != epoch[w]) return 1'b1;
     end
@@ -370,6 +402,8 @@ module tb_ibuf;
                  next_req_pc[w]);
         end
         next_req_pc[w] = next_req_pc[w] + 1;
+      end else begin
+        stale_requests++;
       end
       f.tag  = ws_fe_req_f.tag;
       f.pc   = ws_fe_req_f.pc;
@@ -381,9 +415,10 @@ module tb_ibuf;
       outstanding[w]++;
     end
 
-    // Response delivered
+    // Response delivered into the port register
+    held_valid = fe_ws_rsp_valid_r;
     if (fe_ws_rsp_valid_r) begin
-      outstanding[queue[0].warp]--;
+      held = queue[0];
       void'(queue.pop_front());
     end
 
@@ -542,10 +577,32 @@ module tb_ibuf;
     plan_redirect_warp = 3;
     plan_redirect_pc   = pc_t'(32'h4000);
     step();
+    step();
     if (stale[3] != base_stale + 1 || fills[3] != base_fills) begin
       $fatal(1, "response with a same-cycle redirect was not dropped");
     end
     wait_head(3, pc_t'(32'h4000));
+
+    // Redirect in the cycle a fresh response sits in the port register
+    pop(3);
+    while (!(queue.size() > 0 && queue[0].warp == 3 && queue[0].due <= cycle)) step();
+    step();
+    if (!held_valid || held.warp != 3) $fatal(1, "response of warp 3 not in the register");
+    base_stale         = stale[3];
+    base_fills         = fills[3];
+    plan_redirect      = 1'b1;
+    plan_redirect_warp = 3;
+    plan_redirect_pc   = pc_t'(32'h5000);
+    step();
+    if (stale[3] != base_stale + 1 || fills[3] != base_fills) begin
+      $fatal(1, "registered response meeting a redirect was not dropped");
+    end
+    wait_head(3, pc_t'(32'h5000));
+
+    // Both slots fill, and the other slot shows the next instruction
+    while (!ib_sch_other_valid_i[3]) step();
+    pop(3);
+    wait_head(3, pc_t'(32'h5001));
 
     // Launch of the remaining warps
     for (int w = 0; w < LW; w++) begin
@@ -568,6 +625,8 @@ module tb_ibuf;
     launches = 0;
     faults = '{0, 0, 0};
     hold_responses = 1'b0;
+    held_valid = 1'b0;
+    stale_requests = 0;
     last_due = 0;
     random_mode = 1'b0;
     plan_pop = 1'b0;
@@ -633,7 +692,9 @@ module tb_ibuf;
       $display("fills %0d, stale %0d, pops %0d, redirects %0d, launches %0d", total_fills,
                total_stale, pops, redirects, launches);
       $display("faults: ok %0d, reg range %0d, bad op %0d", faults[0], faults[1], faults[2]);
-      if (pops < 1000 || total_stale == 0 || faults[1] == 0 || faults[2] == 0 || launches <= LW) begin
+      $display("requests picked in a restart cycle %0d", stale_requests);
+      if (pops < 1000 || total_stale == 0 || faults[1] == 0 || faults[2] == 0 || launches <= LW ||
+          stale_requests == 0) begin
         $fatal(1, "random traffic too thin");
       end
     end
