@@ -168,10 +168,17 @@ module yws_top
     pc_t         [       LW-1:0]                  ib_sch_head_pc_i;
     uop_t        [       LW-1:0]                  ib_sch_head_uop_i;
     slot_fault_e [       LW-1:0]                  ib_sch_head_fault_i;
+    logic        [       LW-1:0]                  ib_sch_other_valid_i;
+    pc_t         [       LW-1:0]                  ib_sch_other_pc_i;
+    uop_t        [       LW-1:0]                  ib_sch_other_uop_i;
+    slot_fault_e [       LW-1:0]                  ib_sch_other_fault_i;
 
     logic        [       LW-1:0][      SLOTS-1:0] sb_sch_dep_clear_i;
+    logic        [       LW-1:0][      SLOTS-1:0] sb_sch_cross_i;
     logic        [       LW-1:0]                  sb_sch_free_valid_i;
+    logic        [       LW-1:0]                  sb_sch_free_two_i;
     tag_t        [       LW-1:0]                  sb_sch_free_tag_i;
+    logic                                         cu_spare_i;
 
     mask_t       [       LW-1:0]                  rs_sch_mask_i;
     pc_t         [       LW-1:0]                  rs_sch_rpc_i;
@@ -275,6 +282,10 @@ module yws_top
         .ib_sch_head_pc_i      (ib_sch_head_pc_i),
         .ib_sch_head_uop_i     (ib_sch_head_uop_i),
         .ib_sch_head_fault_i   (ib_sch_head_fault_i),
+        .ib_sch_other_valid_i  (ib_sch_other_valid_i),
+        .ib_sch_other_pc_i     (ib_sch_other_pc_i),
+        .ib_sch_other_uop_i    (ib_sch_other_uop_i),
+        .ib_sch_other_fault_i  (ib_sch_other_fault_i),
         .sch_ib_pop_valid_i    (sch_ib_pop_valid_i),
         .sch_ib_pop_warp_i     (sch_ib_pop_warp_i),
         .rs_ib_redirect_valid_x(rs_ib_redirect_valid_x),
@@ -305,7 +316,9 @@ module yws_top
         .sch_sb_issue_tag_i   (sch_sb_issue_tag_i),
         .sch_sb_issue_count_i (sch_sb_issue_count_i),
         .sb_sch_dep_clear_i   (sb_sch_dep_clear_i),
+        .sb_sch_cross_i       (sb_sch_cross_i),
         .sb_sch_free_valid_i  (sb_sch_free_valid_i),
+        .sb_sch_free_two_i    (sb_sch_free_two_i),
         .sb_sch_free_tag_i    (sb_sch_free_tag_i),
         .wb_sb_release_valid_w(release_valid_w),
         .wb_sb_release_w      (release_w),
@@ -349,6 +362,10 @@ module yws_top
     // Warp scheduler
     // ------------------------------------------------------------------------
 
+    // The collector does not yet report a second free unit. The hint only
+    // steers the selection, so availability stands in for it.
+    assign cu_spare_i = oc_sch_cu_available_i[s];
+
     yws_sched #(
         .NUM_SCHED(NUM_SCHED)
     ) u_sched (
@@ -362,8 +379,14 @@ module yws_top
         .ib_sch_head_pc_i        (ib_sch_head_pc_i),
         .ib_sch_head_uop_i       (ib_sch_head_uop_i),
         .ib_sch_head_fault_i     (ib_sch_head_fault_i),
+        .ib_sch_other_valid_i    (ib_sch_other_valid_i),
+        .ib_sch_other_pc_i       (ib_sch_other_pc_i),
+        .ib_sch_other_uop_i      (ib_sch_other_uop_i),
+        .ib_sch_other_fault_i    (ib_sch_other_fault_i),
         .sb_sch_dep_clear_i      (sb_sch_dep_clear_i),
+        .sb_sch_cross_i          (sb_sch_cross_i),
         .sb_sch_free_valid_i     (sb_sch_free_valid_i),
+        .sb_sch_free_two_i       (sb_sch_free_two_i),
         .sb_sch_free_tag_i       (sb_sch_free_tag_i),
         .rs_sch_mask_i           (rs_sch_mask_i),
         .rs_sch_rpc_i            (rs_sch_rpc_i),
@@ -376,6 +399,7 @@ module yws_top
         .rs_sch_event_ready_i    (rs_sch_event_ready_i),
         .sch_rs_event_i          (sch_rs_event_i),
         .oc_sch_cu_available_i   (oc_sch_cu_available_i[s]),
+        .oc_sch_cu_spare_i       (cu_spare_i),
         .oc_sch_cu_held_i        (cu_held_x),
         .sch_oc_alloc_valid_i    (sch_oc_alloc_valid_i[s]),
         .sch_oc_alloc_i          (alloc_i),

@@ -40,6 +40,7 @@ module tb_sched_env
     WARP_FREE,
     WARP_LAUNCHED,
     WARP_ACTIVE,
+    WARP_ARRIVING,
     WARP_PARKED
   } warp_state_e;
 
@@ -56,8 +57,14 @@ module tb_sched_env
   pc_t         [LW-1:0]            ib_sch_head_pc_i;
   uop_t        [LW-1:0]            ib_sch_head_uop_i;
   slot_fault_e [LW-1:0]            ib_sch_head_fault_i;
+  logic        [LW-1:0]            ib_sch_other_valid_i;
+  pc_t         [LW-1:0]            ib_sch_other_pc_i;
+  uop_t        [LW-1:0]            ib_sch_other_uop_i;
+  slot_fault_e [LW-1:0]            ib_sch_other_fault_i;
   logic        [LW-1:0][SLOTS-1:0] sb_sch_dep_clear_i;
+  logic        [LW-1:0][SLOTS-1:0] sb_sch_cross_i;
   logic        [LW-1:0]            sb_sch_free_valid_i;
+  logic        [LW-1:0]            sb_sch_free_two_i;
   tag_t        [LW-1:0]            sb_sch_free_tag_i;
   mask_t       [LW-1:0]            rs_sch_mask_i;
   pc_t         [LW-1:0]            rs_sch_rpc_i;
@@ -70,6 +77,7 @@ module tb_sched_env
   logic                            rs_sch_event_ready_i;
   ctrl_event_t                     sch_rs_event_i;
   logic                            oc_sch_cu_available_i;
+  logic                            oc_sch_cu_spare_i;
   logic        [LW-1:0]            oc_sch_cu_held_i;
   logic                            sch_oc_alloc_valid_i;
   issue_t                          sch_oc_alloc_i;
@@ -101,8 +109,14 @@ module tb_sched_env
       .ib_sch_head_pc_i        (ib_sch_head_pc_i),
       .ib_sch_head_uop_i       (ib_sch_head_uop_i),
       .ib_sch_head_fault_i     (ib_sch_head_fault_i),
+      .ib_sch_other_valid_i    (ib_sch_other_valid_i),
+      .ib_sch_other_pc_i       (ib_sch_other_pc_i),
+      .ib_sch_other_uop_i      (ib_sch_other_uop_i),
+      .ib_sch_other_fault_i    (ib_sch_other_fault_i),
       .sb_sch_dep_clear_i      (sb_sch_dep_clear_i),
+      .sb_sch_cross_i          (sb_sch_cross_i),
       .sb_sch_free_valid_i     (sb_sch_free_valid_i),
+      .sb_sch_free_two_i       (sb_sch_free_two_i),
       .sb_sch_free_tag_i       (sb_sch_free_tag_i),
       .rs_sch_mask_i           (rs_sch_mask_i),
       .rs_sch_rpc_i            (rs_sch_rpc_i),
@@ -115,6 +129,7 @@ module tb_sched_env
       .rs_sch_event_ready_i    (rs_sch_event_ready_i),
       .sch_rs_event_i          (sch_rs_event_i),
       .oc_sch_cu_available_i   (oc_sch_cu_available_i),
+      .oc_sch_cu_spare_i       (oc_sch_cu_spare_i),
       .oc_sch_cu_held_i        (oc_sch_cu_held_i),
       .sch_oc_alloc_valid_i    (sch_oc_alloc_valid_i),
       .sch_oc_alloc_i          (sch_oc_alloc_i),
@@ -139,8 +154,12 @@ module tb_sched_env
   // ==========================================================================
 
   bit    model_pending        [       LW];
+  bit    model_bar_wait       [       LW];
   int    model_stamp          [       LW];
   int    model_greedy;
+  int    model_sel;
+  bit    model_sel_greedy;
+  bit    model_sel_several;
   int    model_launches;
   int    cycle;
   int    phase_cycle;
@@ -148,6 +167,7 @@ module tb_sched_env
 
   // Results of the last checked cycle
   int    seen_issue;
+  uop_t  seen_issue_uop;
   int    seen_fault;
 
   // Coverage counters
@@ -165,6 +185,10 @@ module tb_sched_env
   int    count_blocked_event;
   int    count_blocked_bar;
   int    count_pop_request;
+  int    count_back_to_back;
+  int    count_cancel;
+  int    count_bar_hold;
+  int    count_spare_block;
 
   function automatic bit is_ctrl(input uop_t uop, input ctrl_op_e opcode);
     return uop.unit == UNIT_CTRL && uop.opcode == OPCODE_W'(opcode);
@@ -193,24 +217,29 @@ module tb_sched_env
     return KIND_BAD_OP;
   endfunction
 
+  // A warp that issued BAR waits until warp control shows it inactive
   function automatic bit head_live(input int w);
-    return wc_sch_active_x[w] && ib_sch_head_valid_i[w] && !model_pending[w];
+    return wc_sch_active_x[w] && ib_sch_head_valid_i[w] && !model_pending[w] && !model_bar_wait[w];
   endfunction
 
   function automatic bit head_at_rpc(input int w);
     return ib_sch_head_valid_i[w] && ib_sch_head_pc_i[w] == rs_sch_rpc_i[w];
   endfunction
 
-  function automatic bit resource_ready(input int w);
-    kind_e kind;
-    kind = kind_of(ib_sch_head_uop_i[w]);
+  function automatic bit kind_resource(input kind_e kind, input int w, input bit unit_free,
+                                       input bit event_free);
     case (kind)
-      KIND_ALU, KIND_SFU, KIND_LDST, KIND_BRA_COND: return oc_sch_cu_available_i;
-      KIND_BRA_JUMP, KIND_EXIT:                     return rs_sch_event_ready_i;
+      KIND_ALU, KIND_SFU, KIND_LDST, KIND_BRA_COND: return unit_free;
+      KIND_BRA_JUMP, KIND_EXIT:                     return event_free;
       KIND_BAR:                                     return !oc_sch_cu_held_i[w];
       KIND_NOP:                                     return 1'b1;
       default:                                      return 1'b0;
     endcase
+  endfunction
+
+  function automatic bit resource_ready(input int w);
+    return kind_resource(kind_of(ib_sch_head_uop_i[w]), w, oc_sch_cu_available_i,
+                         rs_sch_event_ready_i);
   endfunction
 
   function automatic bit operands_ready(input int w);
@@ -221,6 +250,35 @@ module tb_sched_env
   function automatic bit warp_ready(input int w);
     return head_live(w) && !head_at_rpc(w) && ib_sch_head_fault_i[w] == SLOT_OK &&
         operands_ready(w) && resource_ready(w);
+  endfunction
+
+  // Selection for the next cycle, with the resources this cycle's issue takes
+  function automatic bit select_ready(input int w, input bit unit_free, input bit event_free);
+    return head_live(w) && !head_at_rpc(w) && ib_sch_head_fault_i[w] == SLOT_OK &&
+        operands_ready(w) && kind_resource(kind_of(ib_sch_head_uop_i[w]), w, unit_free, event_free);
+  endfunction
+
+  // The slot behind the head of a warp whose head issues now
+  function automatic bit other_ready(input int w, input bit unit_free, input bit event_free);
+    uop_t  head;
+    uop_t  other;
+    kind_e kind;
+    bit    entry;
+    bit    resource;
+    head  = ib_sch_head_uop_i[w];
+    other = ib_sch_other_uop_i[w];
+    kind  = kind_of(other);
+    if (!other.dst_valid) entry = 1'b1;
+    else if (head.dst_valid) entry = sb_sch_free_two_i[w];
+    else entry = sb_sch_free_valid_i[w];
+    if (kind == KIND_BAR) resource = !needs_cu(head) && !oc_sch_cu_held_i[w];
+    else resource = kind_resource(kind, w, unit_free, event_free);
+    return ib_sch_other_valid_i[w] && ib_sch_other_fault_i[w] == SLOT_OK && !sets_pending(
+        head
+    ) && !is_ctrl(
+        head, CTRL_BAR
+    ) && ib_sch_other_pc_i[w] != rs_sch_rpc_i[w] && sb_sch_dep_clear_i[w][!ib_sch_head_slot_i[w]] &&
+        !(head.dst_valid && sb_sch_cross_i[w][ib_sch_head_slot_i[w]]) && entry && resource;
   endfunction
 
   function automatic bit resource_stall(input int w);
@@ -238,13 +296,17 @@ module tb_sched_env
 
   function automatic void model_reset();
     for (int w = 0; w < LW; w++) begin
-      model_pending[w] = 1'b0;
-      model_stamp[w]   = 0;
+      model_pending[w]  = 1'b0;
+      model_bar_wait[w] = 1'b0;
+      model_stamp[w]    = 0;
     end
-    model_greedy   = -1;
-    model_launches = 0;
-    seen_issue     = -1;
-    seen_fault     = -1;
+    model_greedy      = -1;
+    model_sel         = -1;
+    model_sel_greedy  = 1'b0;
+    model_sel_several = 1'b0;
+    model_launches    = 0;
+    seen_issue        = -1;
+    seen_fault        = -1;
   endfunction
 
   // ==========================================================================
@@ -416,31 +478,55 @@ module tb_sched_env
     end
   endfunction
 
-  // Compare the outputs, then advance the model past the edge
+  // Compare the outputs, then advance the model past the edge. The warp
+  // selected in the previous cycle issues if its head is ready now, and the
+  // selection for the next cycle is made from this cycle's state.
   function automatic void check_cycle();
     int             issue_expect;
     int             fault_expect;
+    int             select_expect;
+    int             greedy_next;
     bit    [LW-1:0] request_expect;
     bit    [LW-1:0] ready;
+    bit    [LW-1:0] ready_sel;
     bit             greedy_hit;
+    bit             unit_next;
+    bit             event_next;
     kind_e          kind;
 
-    issue_expect = -1;
-    fault_expect = -1;
+    issue_expect  = -1;
+    fault_expect  = -1;
+    select_expect = -1;
     for (int w = 0; w < LW; w++) begin
       ready[w]          = warp_ready(w);
       request_expect[w] = pop_request(w);
       if (fault_expect < 0 && fault_acts(w)) fault_expect = w;
     end
+    if (model_sel >= 0 && ready[model_sel]) issue_expect = model_sel;
 
-    // Greedy then oldest
-    greedy_hit = model_greedy >= 0 && ready[model_greedy];
+    // Selection for the next cycle
+    unit_next  = oc_sch_cu_available_i;
+    event_next = rs_sch_event_ready_i;
+    if (issue_expect >= 0) begin
+      if (needs_cu(ib_sch_head_uop_i[issue_expect])) unit_next = oc_sch_cu_spare_i;
+      if (needs_event(ib_sch_head_uop_i[issue_expect])) event_next = 1'b0;
+    end
+    for (int w = 0; w < LW; w++) begin
+      if (w == model_sel) begin
+        ready_sel[w] = ready[w] && other_ready(w, unit_next, event_next);
+      end else begin
+        ready_sel[w] = select_ready(w, unit_next, event_next);
+      end
+    end
+    greedy_next = issue_expect >= 0 ? issue_expect : model_greedy;
+    greedy_hit  = greedy_next >= 0 && ready_sel[greedy_next];
     if (greedy_hit) begin
-      issue_expect = model_greedy;
+      select_expect = greedy_next;
     end else begin
       for (int w = 0; w < LW; w++) begin
-        if (ready[w] && (issue_expect < 0 || model_stamp[w] < model_stamp[issue_expect])) begin
-          issue_expect = w;
+        if (ready_sel[w] &&
+            (select_expect < 0 || model_stamp[w] < model_stamp[select_expect])) begin
+          select_expect = w;
         end
       end
     end
@@ -473,14 +559,22 @@ module tb_sched_env
           default:                  count_blocked_cu++;
         endcase
       end
+      if (model_bar_wait[w] && wc_sch_active_x[w] && ib_sch_head_valid_i[w]) count_bar_hold++;
     end
     count_pop_request += $countones(request_expect);
+    if (model_sel >= 0 && issue_expect < 0) count_cancel++;
+    if (issue_expect >= 0 && select_expect == issue_expect) count_back_to_back++;
+    if (issue_expect >= 0 && needs_cu(
+            ib_sch_head_uop_i[issue_expect]
+        ) && !oc_sch_cu_spare_i && oc_sch_cu_available_i) begin
+      count_spare_block++;
+    end
     if (issue_expect >= 0) begin
       count_issue++;
       count_kind[kind_of(ib_sch_head_uop_i[issue_expect])]++;
-      if (greedy_hit) begin
+      if (model_sel_greedy) begin
         count_greedy++;
-      end else if ($countones(ready) > 1) begin
+      end else if (model_sel_several) begin
         count_oldest++;
       end
     end
@@ -499,9 +593,11 @@ module tb_sched_env
     // Next state
     for (int w = 0; w < LW; w++) begin
       bit set_pending;
+      bit launched;
       set_pending = (w == issue_expect && sets_pending(ib_sch_head_uop_i[w])) ||
           (rs_sch_pop_grant_valid_i && int'(rs_sch_pop_grant_warp_i) == w);
-      if (wc_sch_launch_valid_x && int'(wc_sch_launch_warp_x) == w) begin
+      launched = wc_sch_launch_valid_x && int'(wc_sch_launch_warp_x) == w;
+      if (launched) begin
         model_pending[w] = 1'b0;
         model_launches++;
         model_stamp[w] = model_launches;
@@ -510,11 +606,20 @@ module tb_sched_env
       end else if (set_pending) begin
         model_pending[w] = 1'b1;
       end
+      if (launched || !wc_sch_active_x[w]) begin
+        model_bar_wait[w] = 1'b0;
+      end else if (w == issue_expect && is_ctrl(ib_sch_head_uop_i[w], CTRL_BAR)) begin
+        model_bar_wait[w] = 1'b1;
+      end
     end
     if (issue_expect >= 0) model_greedy = issue_expect;
 
-    seen_issue = issue_expect;
-    seen_fault = fault_expect;
+    model_sel_greedy  = greedy_hit;
+    model_sel_several = $countones(ready_sel) > 1;
+    model_sel         = select_expect;
+    seen_issue        = issue_expect;
+    seen_issue_uop    = issue_expect >= 0 ? ib_sch_head_uop_i[issue_expect] : '0;
+    seen_fault        = fault_expect;
   endfunction
 
   // Check at the rising edge, where the outputs still show the cycle driven.
@@ -581,20 +686,44 @@ module tb_sched_env
     ib_sch_head_pc_i      = '0;
     ib_sch_head_uop_i     = '0;
     ib_sch_head_fault_i   = {LW{SLOT_OK}};
+    ib_sch_other_valid_i  = '0;
+    ib_sch_other_pc_i     = '0;
+    ib_sch_other_uop_i    = '0;
+    ib_sch_other_fault_i  = {LW{SLOT_OK}};
     sb_sch_dep_clear_i    = '0;
+    sb_sch_cross_i        = '0;
     sb_sch_free_valid_i   = '0;
+    sb_sch_free_two_i     = '0;
     sb_sch_free_tag_i     = '0;
     rs_sch_mask_i         = '0;
     rs_sch_rpc_i          = {LW{RPC_BASE}};
     rs_sch_event_ready_i  = 1'b0;
     oc_sch_cu_available_i = 1'b0;
+    oc_sch_cu_spare_i     = 1'b0;
     oc_sch_cu_held_i      = '0;
+  endfunction
+
+  // The issued head leaves its slot and the slot behind it becomes the head,
+  // as the instruction buffer does on a pop
+  function automatic void pop_issued();
+    int w;
+    w = seen_issue;
+    if (w < 0) return;
+    ib_sch_head_valid_i[w]  = ib_sch_other_valid_i[w];
+    ib_sch_head_pc_i[w]     = ib_sch_other_pc_i[w];
+    ib_sch_head_uop_i[w]    = ib_sch_other_uop_i[w];
+    ib_sch_head_fault_i[w]  = ib_sch_other_fault_i[w];
+    ib_sch_head_slot_i[w]   = ~ib_sch_head_slot_i[w];
+    ib_sch_other_valid_i[w] = 1'b0;
+    ib_sch_other_fault_i[w] = SLOT_OK;
+    sb_sch_cross_i[w]       = '0;
   endfunction
 
   // One clock cycle with the inputs now driven
   task automatic tick();
     @(negedge clk);
     clear_pulses();
+    pop_issued();
   endtask
 
   task automatic reset_dut(input string name);
@@ -626,14 +755,27 @@ module tb_sched_env
     ib_sch_head_fault_i[w] = kind == KIND_BAD_OP ? SLOT_BAD_OP : SLOT_OK;
     sb_sch_dep_clear_i[w]  = '1;
     sb_sch_free_valid_i[w] = 1'b1;
+    sb_sch_free_two_i[w]   = 1'b1;
     sb_sch_free_tag_i[w]   = tag_t'(w % PWT_ENTRIES);
     rs_sch_mask_i[w]       = mask_t'({$urandom}) | mask_t'(1);
   endfunction
 
+  // A slot behind the head that is ready in every respect but its resource
+  function automatic void set_other(input int w, input kind_e kind, input pc_t pc);
+    ib_sch_other_valid_i[w]                       = 1'b1;
+    ib_sch_other_pc_i[w]                          = pc;
+    ib_sch_other_uop_i[w]                         = make_uop(kind);
+    ib_sch_other_fault_i[w]                       = kind == KIND_BAD_OP ? SLOT_BAD_OP : SLOT_OK;
+    sb_sch_dep_clear_i[w][!ib_sch_head_slot_i[w]] = 1'b1;
+    sb_sch_cross_i[w]                             = '0;
+    sb_sch_free_two_i[w]                          = 1'b1;
+  endfunction
+
   function automatic void clear_heads();
-    ib_sch_head_valid_i = '0;
-    ib_sch_head_fault_i = {LW{SLOT_OK}};
-    rs_sch_rpc_i        = {LW{RPC_BASE}};
+    ib_sch_other_valid_i = '0;
+    ib_sch_head_valid_i  = '0;
+    ib_sch_head_fault_i  = {LW{SLOT_OK}};
+    rs_sch_rpc_i         = {LW{RPC_BASE}};
   endfunction
 
   task automatic launch(input int w);
@@ -660,27 +802,28 @@ module tb_sched_env
     wc_sch_active_x[WARP_B] = 1'b1;
     wc_sch_active_x[WARP_C] = 1'b1;
     oc_sch_cu_available_i   = 1'b1;
+    oc_sch_cu_spare_i       = 1'b1;
     set_head(WARP_C, KIND_ALU, 32'h100);
     set_head(WARP_B, KIND_SFU, 32'h200);
     set_head(WARP_A, KIND_LDST, 32'h300);
+    set_other(WARP_A, KIND_ALU, 32'h301);
+    expect_issue(-1);
     expect_issue(WARP_A);
 
     // Greedy warp keeps issuing
-    set_head(WARP_A, KIND_ALU, 32'h301);
+    set_other(WARP_A, KIND_ALU, 32'h302);
     expect_issue(WARP_A);
 
     // Greedy warp stalls, oldest ready takes over
-    set_head(WARP_A, KIND_ALU, 32'h302);
-    sb_sch_dep_clear_i[WARP_A] = '0;
-    expect_issue(WARP_B);
+    sb_sch_dep_clear_i[WARP_A][ib_sch_head_slot_i[WARP_A]] = 1'b0;
+    expect_issue(-1);
+    if (model_sel != WARP_B) fail("oldest ready warp not selected behind a stalled greedy warp");
+    set_other(WARP_B, KIND_ALU, 32'h201);
     sb_sch_dep_clear_i[WARP_A] = '1;
-    set_head(WARP_B, KIND_ALU, 32'h201);
     expect_issue(WARP_B);
-    ib_sch_head_valid_i[WARP_B] = 1'b0;
+    expect_issue(WARP_B);
     expect_issue(WARP_A);
-    ib_sch_head_valid_i[WARP_A] = 1'b0;
     expect_issue(WARP_C);
-    ib_sch_head_valid_i[WARP_C] = 1'b0;
     expect_issue(-1);
 
     // Relaunch makes a warp youngest
@@ -690,10 +833,9 @@ module tb_sched_env
     set_head(WARP_A, KIND_ALU, 32'h10);
     set_head(WARP_C, KIND_ALU, 32'h103);
     set_head(WARP_B, KIND_ALU, 32'h203);
+    expect_issue(-1);
     expect_issue(WARP_C);
-    ib_sch_head_valid_i[WARP_C] = 1'b0;
     expect_issue(WARP_B);
-    ib_sch_head_valid_i[WARP_B] = 1'b0;
     expect_issue(WARP_A);
   endtask
 
@@ -718,14 +860,15 @@ module tb_sched_env
     set_head(WARP_C, KIND_BRA_COND, 32'h40);
     expect_issue(-1);
     set_head(WARP_C, KIND_ALU, 32'h40);
+    set_other(WARP_C, KIND_BRA_COND, 32'h41);
     oc_sch_cu_available_i = 1'b1;
+    oc_sch_cu_spare_i     = 1'b1;
     rs_sch_event_ready_i  = 1'b0;
+    expect_issue(-1);
     expect_issue(WARP_C);
-    set_head(WARP_C, KIND_BRA_COND, 32'h41);
     expect_issue(WARP_C);
-    ib_sch_head_valid_i[WARP_C] = 1'b0;
     rs_sch_done_valid_x = 1'b1;
-    rs_sch_done_warp_x = warp_t'(WARP_C);
+    rs_sch_done_warp_x  = warp_t'(WARP_C);
     expect_issue(-1);
 
     // Jump and exit wait for the stack input register
@@ -735,6 +878,7 @@ module tb_sched_env
     expect_issue(-1);
     set_head(WARP_B, KIND_BRA_JUMP, 32'h50);
     rs_sch_event_ready_i = 1'b1;
+    expect_issue(-1);
     expect_issue(WARP_B);
 
     // Pending warp neither issues nor requests a pop until done
@@ -746,13 +890,13 @@ module tb_sched_env
     rs_sch_done_valid_x  = 1'b1;
     rs_sch_done_warp_x   = warp_t'(WARP_B);
     expect_issue(-1);
+    expect_issue(-1);
     expect_issue(WARP_B);
     set_head(WARP_A, KIND_EXIT, 32'h60);
-    ib_sch_head_valid_i[WARP_B] = 1'b0;
+    expect_issue(-1);
     expect_issue(WARP_A);
-    ib_sch_head_valid_i[WARP_A] = 1'b0;
     rs_sch_done_valid_x = 1'b1;
-    rs_sch_done_warp_x = warp_t'(WARP_A);
+    rs_sch_done_warp_x  = warp_t'(WARP_A);
     expect_issue(-1);
 
     // Barrier waits until the warp holds no collector unit
@@ -764,15 +908,15 @@ module tb_sched_env
     oc_sch_cu_held_i[WARP_A] = 1'b0;
     oc_sch_cu_held_i[WARP_B] = 1'b1;
     oc_sch_cu_held_i[WARP_C] = 1'b1;
+    expect_issue(-1);
     expect_issue(WARP_A);
-    ib_sch_head_valid_i[WARP_A] = 1'b0;
 
     // NOP needs nothing
-    oc_sch_cu_available_i       = 1'b0;
-    rs_sch_event_ready_i        = 1'b0;
+    oc_sch_cu_available_i = 1'b0;
+    rs_sch_event_ready_i  = 1'b0;
     set_head(WARP_C, KIND_NOP, 32'h80);
+    expect_issue(-1);
     expect_issue(WARP_C);
-    ib_sch_head_valid_i[WARP_C] = 1'b0;
   endtask
 
   task automatic directed_scoreboard();
@@ -782,31 +926,34 @@ module tb_sched_env
     wc_sch_active_x[WARP_D] = 1'b1;
     wc_sch_active_x[WARP_B] = 1'b1;
     oc_sch_cu_available_i   = 1'b1;
+    oc_sch_cu_spare_i       = 1'b1;
 
     // Destination needs a free entry
     set_head(WARP_D, KIND_ALU, 32'h90);
     ib_sch_head_uop_i[WARP_D].dst_valid = 1'b1;
     sb_sch_free_valid_i[WARP_D]         = 1'b0;
+    sb_sch_free_two_i[WARP_D]           = 1'b0;
     sb_sch_free_valid_i[WARP_B]         = 1'b1;
     repeat (2) expect_issue(-1);
     sb_sch_free_valid_i[WARP_D] = 1'b1;
     sb_sch_free_tag_i[WARP_D]   = tag_t'(5);
-    expect_issue(WARP_D);
 
     // A store needs no entry
-    set_head(WARP_D, KIND_LDST, 32'h91);
-    ib_sch_head_uop_i[WARP_D].dst_valid = 1'b0;
-    sb_sch_free_valid_i[WARP_D]         = 1'b0;
+    set_other(WARP_D, KIND_LDST, 32'h91);
+    ib_sch_other_uop_i[WARP_D].dst_valid = 1'b0;
+    expect_issue(-1);
+    expect_issue(WARP_D);
+    sb_sch_free_valid_i[WARP_D] = 1'b0;
     expect_issue(WARP_D);
 
     // Dependency mask of the head slot only
     set_head(WARP_B, KIND_ALU, 32'ha0);
-    ib_sch_head_valid_i[WARP_D] = 1'b0;
-    ib_sch_head_slot_i[WARP_B]  = 1'b1;
-    sb_sch_dep_clear_i[WARP_B]  = 2'b01;
+    ib_sch_head_slot_i[WARP_B] = 1'b1;
+    sb_sch_dep_clear_i[WARP_B] = 2'b01;
     repeat (2) expect_issue(-1);
     sb_sch_dep_clear_i[WARP_B] = 2'b10;
     rs_sch_mask_i[WARP_B]      = '1;
+    expect_issue(-1);
     expect_issue(WARP_B);
     set_head(WARP_B, KIND_ALU, 32'ha1);
     ib_sch_head_slot_i[WARP_B] = 1'b0;
@@ -814,8 +961,8 @@ module tb_sched_env
     expect_issue(-1);
     sb_sch_dep_clear_i[WARP_B] = 2'b01;
     rs_sch_mask_i[WARP_B]      = mask_t'(32'h8000_0001);
+    expect_issue(-1);
     expect_issue(WARP_B);
-    ib_sch_head_valid_i[WARP_B] = 1'b0;
   endtask
 
   task automatic directed_rpc_and_faults();
@@ -867,12 +1014,13 @@ module tb_sched_env
     expect_issue(-1);
     if (sch_rs_pop_request_i[WARP_C] !== 1'b1) fail("pop request missing after grant and done");
     rs_sch_rpc_i[WARP_C] = RPC_BASE;
+    expect_issue(-1);
     expect_issue(WARP_C);
-    ib_sch_head_valid_i[WARP_C] = 1'b0;
 
     // Lowest eligible warp faults first, pending warps wait
     set_head(WARP_B, KIND_BRA_JUMP, 32'h30);
     wc_sch_active_x[WARP_B] = 1'b1;
+    expect_issue(-1);
     expect_issue(WARP_B);
     set_head(WARP_B, KIND_ALU, 32'h31);
     ib_sch_head_fault_i[WARP_B] = SLOT_BAD_OP;
@@ -881,9 +1029,9 @@ module tb_sched_env
     ib_sch_head_fault_i[WARP_A] = SLOT_REG_RANGE;
     set_head(WARP_D, KIND_ALU, 32'h70);
     expect_fault(WARP_A);
-    if (seen_issue != WARP_D) fail("healthy warp did not issue beside a fault");
-    ib_sch_head_valid_i[WARP_D] = 1'b0;
     wc_sch_active_x[WARP_A] = 1'b0;
+    expect_fault(WARP_C);
+    if (seen_issue != WARP_D) fail("healthy warp did not issue beside a fault");
     expect_fault(WARP_C);
     rs_sch_done_valid_x = 1'b1;
     rs_sch_done_warp_x  = warp_t'(WARP_B);
@@ -897,20 +1045,179 @@ module tb_sched_env
 
     // Launch clears control-pending of a warp that left without a done
     set_head(WARP_D, KIND_EXIT, 32'h7f);
+    expect_issue(-1);
     expect_issue(WARP_D);
     wc_sch_active_x[WARP_D] = 1'b0;
     expect_issue(-1);
     launch(WARP_D);
     wc_sch_active_x[WARP_D] = 1'b1;
     set_head(WARP_D, KIND_ALU, 32'h0);
+    expect_issue(-1);
     expect_issue(WARP_D);
+  endtask
+
+  // Selection and issue in separate cycles
+  task automatic directed_two_stage();
+    reset_dut("two stages");
+    launch(WARP_A);
+    launch(WARP_B);
+    wc_sch_active_x[WARP_A] = 1'b1;
+    wc_sch_active_x[WARP_B] = 1'b1;
+    oc_sch_cu_available_i   = 1'b1;
+    oc_sch_cu_spare_i       = 1'b1;
+    rs_sch_event_ready_i    = 1'b1;
+
+    // Independent instructions of one warp issue on consecutive cycles
+    set_head(WARP_A, KIND_ALU, 32'h100);
+    set_other(WARP_A, KIND_SFU, 32'h101);
+    expect_issue(-1);
+    for (int k = 2; k < 6; k++) begin
+      expect_issue(WARP_A);
+      set_other(WARP_A, KIND_ALU, pc_t'(32'h100 + k));
+    end
+    expect_issue(WARP_A);
+    expect_issue(WARP_A);
+    expect_issue(-1);
+
+    // The second reads the first's destination, so it waits a cycle
+    set_head(WARP_A, KIND_ALU, 32'h110);
+    ib_sch_head_uop_i[WARP_A].dst_valid = 1'b1;
+    set_other(WARP_A, KIND_ALU, 32'h111);
+    sb_sch_cross_i[WARP_A][ib_sch_head_slot_i[WARP_A]] = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+
+    // Two writes need two free entries
+    set_head(WARP_A, KIND_ALU, 32'h120);
+    ib_sch_head_uop_i[WARP_A].dst_valid = 1'b1;
+    set_other(WARP_A, KIND_ALU, 32'h121);
+    ib_sch_other_uop_i[WARP_A].dst_valid = 1'b1;
+    sb_sch_free_two_i[WARP_A] = 1'b0;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    sb_sch_free_two_i[WARP_A] = 1'b1;
+    set_head(WARP_A, KIND_ALU, 32'h130);
+    ib_sch_head_uop_i[WARP_A].dst_valid = 1'b1;
+    set_other(WARP_A, KIND_ALU, 32'h131);
+    ib_sch_other_uop_i[WARP_A].dst_valid = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(WARP_A);
+
+    // A second unit is needed when the head takes one
+    oc_sch_cu_spare_i = 1'b0;
+    set_head(WARP_A, KIND_ALU, 32'h140);
+    set_other(WARP_A, KIND_LDST, 32'h141);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    set_head(WARP_A, KIND_NOP, 32'h150);
+    set_other(WARP_A, KIND_ALU, 32'h151);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(WARP_A);
+    oc_sch_cu_spare_i = 1'b1;
+
+    // Head kinds that stop the warp are not followed
+    set_head(WARP_A, KIND_BRA_COND, 32'h160);
+    set_other(WARP_A, KIND_ALU, 32'h161);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(-1);
+    rs_sch_done_valid_x = 1'b1;
+    rs_sch_done_warp_x  = warp_t'(WARP_A);
+    expect_issue(-1);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+
+    // Redirect while the warp is selected: its slots empty before stage I
+    set_head(WARP_A, KIND_ALU, 32'h200);
+    expect_issue(-1);
+    if (model_sel != WARP_A) fail("warp A not selected");
+    ib_sch_head_valid_i[WARP_A] = 1'b0;
+    expect_issue(-1);
+    set_head(WARP_A, KIND_ALU, 32'h300);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+
+    // Fault at the head of the selected warp
+    set_head(WARP_A, KIND_ALU, 32'h310);
+    expect_issue(-1);
+    ib_sch_head_fault_i[WARP_A] = SLOT_REG_RANGE;
+    expect_fault(WARP_A);
+    if (seen_issue != -1) fail("faulting head issued");
+    wc_sch_active_x[WARP_A] = 1'b0;
+    expect_fault(-1);
+
+    // Launch while the warp is selected
+    launch(WARP_A);
+    wc_sch_active_x[WARP_A] = 1'b1;
+    set_head(WARP_A, KIND_ALU, 32'h400);
+    expect_issue(-1);
+    wc_sch_active_x[WARP_A] = 1'b0;
+    launch(WARP_A);
+    if (seen_issue != -1) fail("relaunched warp issued from an old selection");
+    wc_sch_active_x[WARP_A] = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+
+    // Cancelled selection keeps the greedy warp
+    set_head(WARP_B, KIND_ALU, 32'h500);
+    set_head(WARP_A, KIND_ALU, 32'h410);
+    expect_issue(-1);
+    if (model_sel != WARP_A) fail("greedy warp A not selected");
+    oc_sch_cu_available_i = 1'b0;
+    expect_issue(-1);
+    oc_sch_cu_available_i = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    expect_issue(WARP_B);
+
+    // The last unit taken in stage I holds back another warp's selection
+    oc_sch_cu_spare_i = 1'b0;
+    set_head(WARP_A, KIND_ALU, 32'h420);
+    set_head(WARP_B, KIND_ALU, 32'h510);
+    expect_issue(-1);
+    expect_issue(WARP_B);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    oc_sch_cu_spare_i = 1'b1;
+
+    // A warp that issued BAR stays held until warp control parks it
+    set_head(WARP_A, KIND_BAR, 32'h430);
+    set_other(WARP_A, KIND_ALU, 32'h431);
+    expect_issue(-1);
+    expect_issue(WARP_A);
+    repeat (3) expect_issue(-1);
+    wc_sch_active_x[WARP_A] = 1'b0;
+    expect_issue(-1);
+    wc_sch_active_x[WARP_A] = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
+
+    // Reset while a selected warp waits in stage I
+    set_head(WARP_A, KIND_ALU, 32'h440);
+    expect_issue(-1);
+    if (model_sel != WARP_A) fail("warp A not selected before reset");
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    expect_issue(-1);
+    expect_issue(WARP_A);
   endtask
 
   // ==========================================================================
   // Random traffic
   // ==========================================================================
 
-  warp_state_e warp_state[LW];
+  warp_state_e warp_state  [LW];
+  int          arrive_delay[LW];
 
   function automatic kind_e random_kind();
     int pick;
@@ -946,6 +1253,17 @@ module tb_sched_env
     end
   endfunction
 
+  function automatic void random_other(input int w, input pc_t pc);
+    kind_e kind;
+    kind = random_kind();
+    set_other(w, kind, pc);
+    ib_sch_other_uop_i[w].dst_valid = ib_sch_other_uop_i[w].unit != UNIT_CTRL && chance(3, 4);
+    if (ib_sch_other_fault_i[w] == SLOT_OK && chance(1, 25)) begin
+      ib_sch_other_fault_i[w] = SLOT_REG_RANGE;
+    end
+    if (chance(1, 16)) rs_sch_rpc_i[w] = pc;
+  endfunction
+
   function automatic void random_drive();
     int candidates[$];
     int pick;
@@ -954,55 +1272,60 @@ module tb_sched_env
       bit issued;
       issued = seen_issue == w;
 
-      // Warp state as warp control would move it
+      // Warp state as warp control would move it, with the barrier arrival
+      // applied zero to two cycles after the BAR issues
       case (warp_state[w])
         WARP_LAUNCHED: begin
-          warp_state[w]          = WARP_ACTIVE;
-          ib_sch_head_valid_i[w] = 1'b0;
-          rs_sch_rpc_i[w]        = RPC_BASE;
+          warp_state[w]           = WARP_ACTIVE;
+          ib_sch_head_valid_i[w]  = 1'b0;
+          ib_sch_other_valid_i[w] = 1'b0;
+          rs_sch_rpc_i[w]         = RPC_BASE;
         end
         WARP_ACTIVE: begin
           if (seen_fault == w && chance(1, 2)) begin
             warp_state[w] = WARP_FREE;
           end else if (chance(1, 500)) begin
             warp_state[w] = WARP_FREE;
-          end else if (issued && is_ctrl(ib_sch_head_uop_i[w], CTRL_BAR) && chance(3, 4)) begin
-            warp_state[w] = WARP_PARKED;
+          end else if (issued && is_ctrl(seen_issue_uop, CTRL_BAR)) begin
+            arrive_delay[w] = $urandom % 3;
+            warp_state[w]   = arrive_delay[w] == 0 ? WARP_PARKED : WARP_ARRIVING;
           end
+        end
+        WARP_ARRIVING: begin
+          arrive_delay[w]--;
+          if (arrive_delay[w] == 0) warp_state[w] = WARP_PARKED;
         end
         WARP_PARKED: begin
           if (chance(1, 10)) warp_state[w] = WARP_ACTIVE;
         end
         default: ;
       endcase
-      wc_sch_active_x[w] = warp_state[w] == WARP_ACTIVE;
+      wc_sch_active_x[w] = warp_state[w] == WARP_ACTIVE || warp_state[w] == WARP_ARRIVING;
 
-      // Head slots
-      if (issued) begin
-        if (chance(3, 4)) begin
-          random_head(w, ib_sch_head_pc_i[w] + 1);
-        end else begin
-          ib_sch_head_valid_i[w] = 1'b0;
-          ib_sch_head_slot_i[w]  = ~ib_sch_head_slot_i[w];
-        end
-      end else if (!ib_sch_head_valid_i[w]) begin
-        // A refill lands in the slot the head pointer already names
-        if (chance(1, 3)) begin
-          random_head(w, pc_t'($urandom % 256));
-          ib_sch_head_slot_i[w] = ~ib_sch_head_slot_i[w];
-        end
+      // Slots, the head first
+      if (!ib_sch_head_valid_i[w]) begin
+        ib_sch_other_valid_i[w] = 1'b0;
+        if (chance(1, 3)) random_head(w, pc_t'($urandom % 256));
       end else if (chance(1, 20)) begin
+        ib_sch_other_valid_i[w] = 1'b0;
         random_head(w, pc_t'($urandom % 256));
+      end else if (!ib_sch_other_valid_i[w] && chance(1, 2)) begin
+        random_other(w, ib_sch_head_pc_i[w] + 1);
       end
 
       // Scoreboard and collector terms
-      for (int s = 0; s < SLOTS; s++) sb_sch_dep_clear_i[w][s] = chance(7, 8);
+      for (int s = 0; s < SLOTS; s++) begin
+        sb_sch_dep_clear_i[w][s] = chance(7, 8);
+        sb_sch_cross_i[w][s]     = chance(1, 4);
+      end
       sb_sch_free_valid_i[w] = chance(7, 8);
+      sb_sch_free_two_i[w]   = sb_sch_free_valid_i[w] && chance(3, 4);
       if (chance(1, 4)) sb_sch_free_tag_i[w] = tag_t'($urandom % PWT_ENTRIES);
       oc_sch_cu_held_i[w] = chance(1, 4);
     end
 
     oc_sch_cu_available_i = chance(3, 4);
+    oc_sch_cu_spare_i = oc_sch_cu_available_i && chance(2, 3);
     rs_sch_event_ready_i = chance(2, 3);
 
     // Launch of a free warp
@@ -1036,7 +1359,7 @@ module tb_sched_env
     if (!rs_sch_done_valid_x && chance(1, 3)) begin
       candidates = {};
       for (int w = 0; w < LW; w++) begin
-        if (model_pending[w] && (warp_state[w] == WARP_ACTIVE || warp_state[w] == WARP_PARKED)) begin
+        if (model_pending[w] && warp_state[w] != WARP_FREE && warp_state[w] != WARP_LAUNCHED) begin
           candidates.push_back(w);
         end
       end
@@ -1044,7 +1367,10 @@ module tb_sched_env
         pick                = candidates[$urandom%candidates.size()];
         rs_sch_done_valid_x = 1'b1;
         rs_sch_done_warp_x  = warp_t'(pick);
-        if (chance(1, 2)) ib_sch_head_valid_i[pick] = 1'b0;
+        if (chance(1, 2)) begin
+          ib_sch_head_valid_i[pick]  = 1'b0;
+          ib_sch_other_valid_i[pick] = 1'b0;
+        end
         if (chance(1, 2)) rs_sch_rpc_i[pick] = pc_t'($urandom % 256);
       end
     end
@@ -1084,6 +1410,7 @@ module tb_sched_env
     directed_resources();
     directed_scoreboard();
     directed_rpc_and_faults();
+    directed_two_stage();
     $display("%s: directed cases passed after %0d cycles", NAME, cycle);
 
     for (int run = 0; run < RANDOM_RUNS; run++) random_traffic(run);
@@ -1094,6 +1421,8 @@ module tb_sched_env
              count_pop_request, count_grant, count_done, count_grant_done, count_launch);
     $display("%s: blocked on collector %0d, stack %0d, held unit %0d", NAME, count_blocked_cu,
              count_blocked_event, count_blocked_bar);
+    $display("%s: %0d back-to-back, %0d cancelled, %0d barrier holds, %0d without a spare unit",
+             NAME, count_back_to_back, count_cancel, count_bar_hold, count_spare_block);
 
     for (int k = 0; k < NUM_KINDS - 1; k++) begin
       require($sformatf("issues of kind %0d", k), count_kind[k], 50);
@@ -1107,6 +1436,10 @@ module tb_sched_env
     require("collector stalls", count_blocked_cu, 100);
     require("stack stalls", count_blocked_event, 100);
     require("barrier stalls", count_blocked_bar, 50);
+    require("back-to-back issues", count_back_to_back, 500);
+    require("cancelled selections", count_cancel, 100);
+    require("barrier holds", count_bar_hold, 20);
+    require("issues without a spare unit", count_spare_block, 100);
 
     done = 1'b1;
   end
