@@ -108,6 +108,8 @@ module yws_sched
   logic        [LW-1:0] issue_select_i;
   logic                 issue_valid_i;
 
+  logic                 take_cu_s;
+  logic                 take_event_s;
   logic                 cu_next_s;
   logic                 event_next_s;
   logic        [LW-1:0] head_resource_s;
@@ -267,9 +269,13 @@ module yws_sched
   // Readiness for the next cycle (stage S)
   // ==========================================================================
 
-  // Resources that this cycle's issue consumes
-  assign cu_next_s    = sch_oc_alloc_valid_i ? oc_sch_cu_spare_i : oc_sch_cu_available_i;
-  assign event_next_s = rs_sch_event_ready_i && !sch_rs_event_valid_i;
+  // Resources the selected head takes if it issues. The terms use the
+  // selection register rather than the issue, to keep the collector's unit
+  // availability off the path to the issue decision.
+  assign take_cu_s    = |(sel_q & head_needs_cu_i);
+  assign take_event_s = |(sel_q & head_needs_event_i);
+  assign cu_next_s    = take_cu_s ? oc_sch_cu_spare_i : oc_sch_cu_available_i;
+  assign event_next_s = rs_sch_event_ready_i && !take_event_s;
 
   // A warp in stage I is judged by its other slot, as if its head issues now.
   // The head must not stop the warp (BRA, EXIT, BAR), and an entry it

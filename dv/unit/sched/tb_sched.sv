@@ -78,6 +78,7 @@ module tb_sched_env
   ctrl_event_t                     sch_rs_event_i;
   logic                            oc_sch_cu_available_i;
   logic                            oc_sch_cu_spare_i;
+  logic                            spare_hint;
   logic        [LW-1:0]            oc_sch_cu_held_i;
   logic                            sch_oc_alloc_valid_i;
   issue_t                          sch_oc_alloc_i;
@@ -95,6 +96,9 @@ module tb_sched_env
   logic                            sch_wc_fault_valid_x;
   fault_t                          sch_wc_fault_x;
   logic                            sch_cr_issue_i;
+
+  // The collector offers a second unit only when it offers one
+  assign oc_sch_cu_spare_i = spare_hint && oc_sch_cu_available_i;
 
   yws_sched #(
       .NUM_SCHED(NUM_SCHED)
@@ -480,7 +484,8 @@ module tb_sched_env
 
   // Compare the outputs, then advance the model past the edge. The warp
   // selected in the previous cycle issues if its head is ready now, and the
-  // selection for the next cycle is made from this cycle's state.
+  // selection for the next cycle is made from this cycle's state, counting
+  // the unit or stack event that the selected head would take.
   function automatic void check_cycle();
     int             issue_expect;
     int             fault_expect;
@@ -507,9 +512,9 @@ module tb_sched_env
     // Selection for the next cycle
     unit_next  = oc_sch_cu_available_i;
     event_next = rs_sch_event_ready_i;
-    if (issue_expect >= 0) begin
-      if (needs_cu(ib_sch_head_uop_i[issue_expect])) unit_next = oc_sch_cu_spare_i;
-      if (needs_event(ib_sch_head_uop_i[issue_expect])) event_next = 1'b0;
+    if (model_sel >= 0) begin
+      if (needs_cu(ib_sch_head_uop_i[model_sel])) unit_next = oc_sch_cu_spare_i;
+      if (needs_event(ib_sch_head_uop_i[model_sel])) event_next = 1'b0;
     end
     for (int w = 0; w < LW; w++) begin
       if (w == model_sel) begin
@@ -699,7 +704,7 @@ module tb_sched_env
     rs_sch_rpc_i          = {LW{RPC_BASE}};
     rs_sch_event_ready_i  = 1'b0;
     oc_sch_cu_available_i = 1'b0;
-    oc_sch_cu_spare_i     = 1'b0;
+    spare_hint            = 1'b0;
     oc_sch_cu_held_i      = '0;
   endfunction
 
@@ -802,7 +807,7 @@ module tb_sched_env
     wc_sch_active_x[WARP_B] = 1'b1;
     wc_sch_active_x[WARP_C] = 1'b1;
     oc_sch_cu_available_i   = 1'b1;
-    oc_sch_cu_spare_i       = 1'b1;
+    spare_hint              = 1'b1;
     set_head(WARP_C, KIND_ALU, 32'h100);
     set_head(WARP_B, KIND_SFU, 32'h200);
     set_head(WARP_A, KIND_LDST, 32'h300);
@@ -862,7 +867,7 @@ module tb_sched_env
     set_head(WARP_C, KIND_ALU, 32'h40);
     set_other(WARP_C, KIND_BRA_COND, 32'h41);
     oc_sch_cu_available_i = 1'b1;
-    oc_sch_cu_spare_i     = 1'b1;
+    spare_hint            = 1'b1;
     rs_sch_event_ready_i  = 1'b0;
     expect_issue(-1);
     expect_issue(WARP_C);
@@ -926,7 +931,7 @@ module tb_sched_env
     wc_sch_active_x[WARP_D] = 1'b1;
     wc_sch_active_x[WARP_B] = 1'b1;
     oc_sch_cu_available_i   = 1'b1;
-    oc_sch_cu_spare_i       = 1'b1;
+    spare_hint              = 1'b1;
 
     // Destination needs a free entry
     set_head(WARP_D, KIND_ALU, 32'h90);
@@ -1064,7 +1069,7 @@ module tb_sched_env
     wc_sch_active_x[WARP_A] = 1'b1;
     wc_sch_active_x[WARP_B] = 1'b1;
     oc_sch_cu_available_i   = 1'b1;
-    oc_sch_cu_spare_i       = 1'b1;
+    spare_hint              = 1'b1;
     rs_sch_event_ready_i    = 1'b1;
 
     // Independent instructions of one warp issue on consecutive cycles
@@ -1109,7 +1114,7 @@ module tb_sched_env
     expect_issue(WARP_A);
 
     // A second unit is needed when the head takes one
-    oc_sch_cu_spare_i = 1'b0;
+    spare_hint = 1'b0;
     set_head(WARP_A, KIND_ALU, 32'h140);
     set_other(WARP_A, KIND_LDST, 32'h141);
     expect_issue(-1);
@@ -1121,7 +1126,7 @@ module tb_sched_env
     expect_issue(-1);
     expect_issue(WARP_A);
     expect_issue(WARP_A);
-    oc_sch_cu_spare_i = 1'b1;
+    spare_hint = 1'b1;
 
     // Head kinds that stop the warp are not followed
     set_head(WARP_A, KIND_BRA_COND, 32'h160);
@@ -1179,14 +1184,14 @@ module tb_sched_env
     expect_issue(WARP_B);
 
     // The last unit taken in stage I holds back another warp's selection
-    oc_sch_cu_spare_i = 1'b0;
+    spare_hint = 1'b0;
     set_head(WARP_A, KIND_ALU, 32'h420);
     set_head(WARP_B, KIND_ALU, 32'h510);
     expect_issue(-1);
     expect_issue(WARP_B);
     expect_issue(-1);
     expect_issue(WARP_A);
-    oc_sch_cu_spare_i = 1'b1;
+    spare_hint = 1'b1;
 
     // A warp that issued BAR stays held until warp control parks it
     set_head(WARP_A, KIND_BAR, 32'h430);
@@ -1325,7 +1330,7 @@ module tb_sched_env
     end
 
     oc_sch_cu_available_i = chance(3, 4);
-    oc_sch_cu_spare_i = oc_sch_cu_available_i && chance(2, 3);
+    spare_hint = chance(2, 3);
     rs_sch_event_ready_i = chance(2, 3);
 
     // Launch of a free warp
