@@ -368,7 +368,7 @@ module yws_top
 
     // The collector does not yet report a second free unit. The hint only
     // steers the selection, so availability stands in for it.
-    assign cu_spare_i = oc_sch_cu_available_i[s];
+    assign cu_spare_i = oc_sch_cu_spare_i[s];
 
     yws_sched #(
         .NUM_SCHED(NUM_SCHED)
