@@ -366,8 +366,6 @@ module yws_top
     // Warp scheduler
     // ------------------------------------------------------------------------
 
-    // The collector does not yet report a second free unit. The hint only
-    // steers the selection, so availability stands in for it.
     assign cu_spare_i = oc_sch_cu_spare_i[s];
 
     yws_sched #(
