@@ -18,6 +18,7 @@ module yws_collector
     input  issue_t [NUM_SCHED-1:0] sch_oc_alloc_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_available_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_spare_i,
+    output logic   [NUM_SCHED-1:0] oc_sch_cu_hint_i,
     output logic   [NUM_WARPS-1:0] oc_cu_held_x,
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
@@ -72,6 +73,7 @@ module yws_collector
   logic      [   NUM_CU-1:0][   NUM_SCHED-1:0]                unit_port_x;
   logic      [   NUM_CU-1:0][     NUM_PIPES:0]                unit_kind_x;
   logic      [   NUM_CU-1:0]                                  unit_ready_x;
+  logic      [   NUM_CU-1:0]                                  unit_leaving_x;
   logic      [   NUM_CU-1:0]                                  unit_wait_x;
   dispatch_t [   NUM_CU-1:0]                                  unit_payload_x;
   logic      [   NUM_CU-1:0]                                  unit_collecting_x;
@@ -167,6 +169,8 @@ module yws_collector
       .sch_oc_alloc_i       (sch_oc_alloc_i),
       .oc_sch_cu_available_i(oc_sch_cu_available_i),
       .oc_sch_cu_spare_i    (oc_sch_cu_spare_i),
+      .oc_sch_cu_hint_i     (oc_sch_cu_hint_i),
+      .unit_leaving_x       (unit_leaving_x),
       .wc_oc_reg_base_x     (wc_oc_reg_base_x),
       .unit_valid_x         (unit_valid_x),
       .unit_port_x          (unit_port_x),
@@ -331,6 +335,25 @@ module yws_collector
     end
     unit_release_x = unit_release_x & unit_wait_x;
     unit_replay_x  = unit_replay_x & unit_wait_x;
+  end
+
+  // ==========================================================================
+  // Units expected to free this cycle
+  // ==========================================================================
+
+  // A ready ALU or SFU unit whose pipe has a credit, or an LDST unit whose
+  // registered accept is empty. Only registered terms are used, so the
+  // schedulers can count the unit a cycle ahead without the dispatch choice.
+  always_comb begin
+    for (int u = 0; u < NUM_CU; u++) begin
+      logic credit;
+      credit = 1'b0;
+      for (int p = 0; p < NUM_SCHED; p++) begin
+        credit = credit | (unit_port_x[u][p] & unit_kind_x[u][UNIT_ALU] & credit_ok_x[p][UNIT_ALU]);
+        credit = credit | (unit_port_x[u][p] & unit_kind_x[u][UNIT_SFU] & credit_ok_x[p][UNIT_SFU]);
+      end
+      unit_leaving_x[u] = (unit_ready_x[u] & credit) | unit_release_x[u];
+    end
   end
 
   // ==========================================================================

@@ -18,11 +18,13 @@ module yws_oc_alloc
     input  issue_t [NUM_SCHED-1:0] sch_oc_alloc_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_available_i,
     output logic   [NUM_SCHED-1:0] oc_sch_cu_spare_i,
+    output logic   [NUM_SCHED-1:0] oc_sch_cu_hint_i,
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
     // Unit occupancy, registered
     input logic [NUM_CU-1:0]                unit_valid_x,
     input logic [NUM_CU-1:0][NUM_SCHED-1:0] unit_port_x,
+    input logic [NUM_CU-1:0]                unit_leaving_x,
 
     // Units held per scheduler
     output logic [NUM_SCHED-1:0][4:0] alloc_held_x,
@@ -92,6 +94,11 @@ module yws_oc_alloc
   assign free_count_x = popcount(mask_t'(free_x));
   assign multi_free_x = free_count_x >= COUNT_TWO;
 
+  // A unit expected to free this cycle is counted by the scheduler hints only
+  logic leaving_x;
+
+  assign leaving_x = |unit_leaving_x;
+
   // ==========================================================================
   // Units held per scheduler
   // ==========================================================================
@@ -116,7 +123,8 @@ module yws_oc_alloc
   if (NUM_SCHED == 1) begin : g_single
 
     assign oc_sch_cu_available_i[0] = any_free_x;
-    assign oc_sch_cu_spare_i[0]     = free_count_x >= COUNT_TWO;
+    assign oc_sch_cu_hint_i[0]      = any_free_x | leaving_x;
+    assign oc_sch_cu_spare_i[0]     = (free_count_x >= COUNT_TWO) | (any_free_x & leaving_x);
     assign alloc_unit_x[0]          = lowest_x & {NUM_CU{sch_oc_alloc_valid_i[0] & any_free_x}};
 
     // No contested unit in the single variant
@@ -164,8 +172,9 @@ module yws_oc_alloc
     assign alloc_unit_x[1] = highest_x & {NUM_CU{sch_oc_alloc_valid_i[1] & oc_sch_cu_available_i[1]}};
 
     // The spare hint applies the offer rule to the state after this cycle,
-    // assuming that the scheduler allocates now, that the other one
-    // allocates whenever it is offered a unit, and that no unit is freed.
+    // assuming that the scheduler allocates now and that the other one
+    // allocates whenever it is offered a unit. A unit expected to free this
+    // cycle lifts the free-count terms.
     for (genvar p = 0; p < 2; p++) begin : g_spare
       localparam int Q = 1 - p;
 
@@ -183,10 +192,12 @@ module yws_oc_alloc
       assign need_two_x = need_one_x + COUNT_ONE;
       assign turn_next_x = (p == 0) ? ~tie_next_x : tie_next_x;
 
+      assign oc_sch_cu_hint_i[p] = oc_sch_cu_available_i[p] | (leaving_x & below_cap_x[p]);
+
       assign oc_sch_cu_spare_i[p] = oc_sch_cu_available_i[p]
-                                  & (free_count_x >= need_one_x)
                                   & (held_next_x < HELD_CAP)
-                                  & ((free_count_x >= need_two_x)
+                                  & (leaving_x | (free_count_x >= need_one_x))
+                                  & (leaving_x | (free_count_x >= need_two_x)
                                      | (held_next_x < other_next_x)
                                      | ((held_next_x == other_next_x) & turn_next_x));
     end

@@ -54,6 +54,7 @@ module yws_sched
     // Collector
     input  logic            oc_sch_cu_available_i,
     input  logic            oc_sch_cu_spare_i,
+    input  logic            oc_sch_cu_hint_i,
     input  logic   [LW-1:0] oc_sch_cu_held_i,
     output logic            sch_oc_alloc_valid_i,
     output issue_t          sch_oc_alloc_i,
@@ -274,7 +275,7 @@ module yws_sched
   // availability off the path to the issue decision.
   assign take_cu_s    = |(sel_q & head_needs_cu_i);
   assign take_event_s = |(sel_q & head_needs_event_i);
-  assign cu_next_s    = take_cu_s ? oc_sch_cu_spare_i : oc_sch_cu_available_i;
+  assign cu_next_s    = take_cu_s ? oc_sch_cu_spare_i : oc_sch_cu_hint_i;
   assign event_next_s = rs_sch_event_ready_i && !take_event_s;
 
   // A warp in stage I is judged by its other slot, as if its head issues now.

@@ -118,6 +118,7 @@ module yws_top
   // The spare-unit hint is for the scheduler's selection stage
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_SCHED-1:0]                  oc_sch_cu_spare_i;
+  logic       [NUM_SCHED-1:0]                  oc_sch_cu_hint_i;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [NUM_SCHED-1:0]                  oc_rs_branch_valid_d;
   logic       [NUM_SCHED-1:0]                  rs_oc_branch_ready_d;
@@ -402,6 +403,7 @@ module yws_top
         .sch_rs_event_i          (sch_rs_event_i),
         .oc_sch_cu_available_i   (oc_sch_cu_available_i[s]),
         .oc_sch_cu_spare_i       (cu_spare_i),
+        .oc_sch_cu_hint_i        (oc_sch_cu_hint_i[s]),
         .oc_sch_cu_held_i        (cu_held_x),
         .sch_oc_alloc_valid_i    (sch_oc_alloc_valid_i[s]),
         .sch_oc_alloc_i          (alloc_i),
@@ -473,6 +475,7 @@ module yws_top
       .sch_oc_alloc_i        (sch_oc_alloc_i),
       .oc_sch_cu_available_i (oc_sch_cu_available_i),
       .oc_sch_cu_spare_i     (oc_sch_cu_spare_i),
+      .oc_sch_cu_hint_i      (oc_sch_cu_hint_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_reg_base_x),
       .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),

@@ -17,6 +17,7 @@ module yws_collector_chk
     input logic    [NUM_SCHED-1:0] sch_oc_alloc_valid_i,
     input logic    [NUM_SCHED-1:0] oc_sch_cu_available_i,
     input logic    [NUM_SCHED-1:0] oc_sch_cu_spare_i,
+    input logic    [NUM_SCHED-1:0] oc_sch_cu_hint_i,
     input logic    [NUM_BANKS-1:0] wb_oc_urgent_c1,
     input logic    [NUM_BANKS-1:0] oc_wb_read_grant_c1,
     input logic    [NUM_BANKS-1:0] oc_rf_read_valid_c2,
@@ -36,6 +37,7 @@ module yws_collector_chk
     input logic  [NUM_CU-1:0]                unit_ready_x,
     input logic  [NUM_CU-1:0]                unit_wait_x,
     input logic  [NUM_CU-1:0]                unit_free_x,
+    input logic  [NUM_CU-1:0]                unit_leaving_x,
     input logic  [NUM_CU-1:0][   NUM_CU-1:0] age_older_x,
     input logic  [NUM_CU-1:0][  NUM_SRC-1:0] unit_pending_c1,
     input logic  [NUM_CU-1:0][  NUM_SRC-1:0] arb_grant_c1,
@@ -216,10 +218,16 @@ module yws_collector_chk
       oc_sch_cu_available_i[p] == expected_offer_x[p])
     else $error("collector: scheduler %0d offer %b against the rule", p, oc_sch_cu_available_i[p]);
 
+    // A unit expected to free this cycle counts towards the hints
     a_spare_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-      oc_sch_cu_spare_i[p] |-> oc_sch_cu_available_i[p] && free_count_x >= 2)
+      oc_sch_cu_spare_i[p] |-> oc_sch_cu_available_i[p] && (free_count_x >= 2 || |unit_leaving_x))
     else $error("collector: scheduler %0d spare hint with fewer than two free units", p);
+
+    a_hint_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      oc_sch_cu_hint_i[p] |-> oc_sch_cu_available_i[p] || |unit_leaving_x)
+    else $error("collector: scheduler %0d unit hint with no unit free or leaving", p);
 
     if (NUM_SCHED == 2) begin : g_cap
       a_held_cap :
