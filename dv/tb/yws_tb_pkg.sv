@@ -19,6 +19,11 @@ package yws_tb_pkg;
   localparam int PIPE_LDST = 2;
   localparam int MAX_CREDITS = 31;
 
+  // Collection latency and launch timing
+  localparam int COLLECT_LATENCY_MIN = 3;
+  localparam real COLLECT_LATENCY_MARGIN = 1.5;
+  localparam int LAUNCH_FETCH_MIN = 2;
+
   // Register map
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CONFIG = 12'h004;

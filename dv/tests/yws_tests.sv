@@ -22,8 +22,7 @@ module yws_tests
   localparam int WARM_UP = 2_000;
   localparam int WINDOW = 20_000;
   localparam real IPC_TARGET = NUM_SCHED == 1 ? 0.85 : 1.6;
-  localparam real LATENCY_MINIMUM = 2.0;
-  localparam real LATENCY_MARGIN = 1.5;
+  localparam real LATENCY_LIMIT = real'(COLLECT_LATENCY_MIN) + COLLECT_LATENCY_MARGIN;
   localparam int STRAIGHT_LENGTH = 200;
   localparam int SMOKE_WARPS = 4;
   localparam int SMOKE_LENGTH = 16;
@@ -424,7 +423,7 @@ module yws_tests
       end
       if (port >= NUM_SCHED && issued[port] != 0) fail("ISSUED1 moves in the single variant");
     end
-    if (count == 0 || sum < 2 * count)
+    if (count == 0 || sum < COLLECT_LATENCY_MIN * count)
       fail($sformatf("COLLECT_SUM %0d COLLECT_COUNT %0d", sum, count));
     tb_top.u_apb.read_expect(ADDR_REPLAYS, 32'(total_replays()));
 
@@ -546,7 +545,7 @@ module yws_tests
                real'(issued[port]) / real'(cycles));
     end
     $display("[%0d] IPC %0.3f (target %0.2f), mean collection latency %0.3f (limit %0.2f)", cycle,
-             ipc, IPC_TARGET, latency, LATENCY_MINIMUM + LATENCY_MARGIN);
+             ipc, IPC_TARGET, latency, LATENCY_LIMIT);
     occupancy = "";
     for (int port = 0; port < NUM_SCHED; port++) begin
       occupancy = {occupancy, $sformatf(" %0.3f", real'(held[port]) / real'(cycles))};
@@ -573,9 +572,8 @@ module yws_tests
 
     // Targets
     if (ipc < IPC_TARGET) fail($sformatf("IPC %0.3f below %0.2f", ipc, IPC_TARGET));
-    if (latency > LATENCY_MINIMUM + LATENCY_MARGIN) begin
-      fail($sformatf(
-           "mean collection latency %0.3f above %0.2f", latency, LATENCY_MINIMUM + LATENCY_MARGIN));
+    if (latency > LATENCY_LIMIT) begin
+      fail($sformatf("mean collection latency %0.3f above %0.2f", latency, LATENCY_LIMIT));
     end
 
     wait_kernel();
