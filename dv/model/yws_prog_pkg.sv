@@ -1477,6 +1477,323 @@ package yws_prog_pkg;
     return kernel.kernel;
   endfunction
 
+  // ==========================================================================
+  // Issue pipeline kernels
+  // ==========================================================================
+
+  localparam int COLLECT_WARP = 5;
+  localparam int COLLECT_GROUP = 8;
+  localparam int COLLECT_SPACING = 4;
+  localparam int COLLECT_GAP = 48;
+  localparam int BACK_TO_BACK_LENGTH = 800;
+  localparam int CHAIN_LENGTH = 160;
+  localparam int CHAIN_REGS = 8;
+
+  function automatic void nops(yws_builder code, int count);
+    for (int i = 0; i < count; i++) code.put(ctrl(CTRL_NOP));
+  endfunction
+
+  // Register of warp on bank, at or above R_WORK
+  function automatic int reg_on_bank(int warp, int bank, int num_banks);
+    return R_WORK + ((bank - R_WORK - warp) % num_banks + num_banks) % num_banks;
+  endfunction
+
+  // Instructions that never wait on a register. Sources come from registers
+  // the preamble wrote, every fourth one writes a register nobody reads, the
+  // rest have no destination.
+  function automatic void independent_run(yws_builder code, int count, int num_banks);
+    for (int i = 0; i < count; i++) begin
+      int a;
+      int b;
+      int dst;
+      a   = R_WORK + (i % num_banks);
+      b   = R_WORK + ((i + num_banks / 2) % num_banks);
+      dst = i % 4 == 3 ? R_WORK + 16 + (i / 4) % 8 : -1;
+      case (i % 3)
+        0:       code.put(alu(ALU_ADD, dst, a, b, -1, '0));
+        1:       code.put(alu(ALU_XOR, dst, a, R_LANE, -1, '0));
+        default: code.put(alu(ALU_ADDI, dst, b, -1, -1, word_t'(i)));
+      endcase
+    end
+  endfunction
+
+  // One warp reads registers on distinct banks with no write in flight. The
+  // warp writes its sources, waits behind a run of NOPs, then runs three
+  // groups of destination-free instructions with one, two and three sources.
+  // NOPs separate the instructions, so no two collections overlap.
+  function automatic yws_kernel kernel_collect_min(int num_banks);
+    yws_kernel  kernel;
+    yws_builder code;
+    kernel = new("collect_min");
+    code   = new(kernel.prog, REGION_STRIDE);
+    code.put(alu(ALU_LANEID, R_LANE, -1, -1, -1, '0));
+    for (int r = R_WORK; r < R_WORK + num_banks; r++) begin
+      code.addi(r, R_LANE, word_t'(r * 32'h0103_0507));
+    end
+    nops(code, COLLECT_GAP);
+    for (int sources = 1; sources <= NUM_SRC; sources++) begin
+      for (int i = 0; i < COLLECT_GROUP; i++) begin
+        int regs[NUM_SRC];
+        for (int s = 0; s < NUM_SRC; s++) begin
+          regs[s] = reg_on_bank(COLLECT_WARP, (i + s) % num_banks, num_banks);
+        end
+        case (sources)
+          1:       code.put(alu(ALU_ADDI, -1, regs[0], -1, -1, word_t'(i)));
+          2:       code.put(alu(ALU_ADD, -1, regs[0], regs[1], -1, '0));
+          default: code.put(alu(ALU_MAD, -1, regs[0], regs[1], regs[2], '0));
+        endcase
+        nops(code, COLLECT_SPACING);
+      end
+      nops(code, COLLECT_GAP);
+    end
+    code.exit_warp();
+    kernel.launches.push_back(make_launch(
+                              COLLECT_WARP, 0, 1, REGION_STRIDE, FULL_MASK, REG_COUNT, num_banks));
+    return kernel;
+  endfunction
+
+  // ALU dispatches of the collect_min preamble
+  function automatic int collect_preamble_length(int num_banks);
+    return 1 + num_banks;
+  endfunction
+
+  // One warp, a long run of independent ALU instructions
+  function automatic yws_kernel kernel_back_to_back(int warp, int num_banks);
+    yws_directed kernel;
+    yws_builder  code;
+    kernel = new("issue_back_to_back", num_banks);
+    code   = kernel.region();
+    independent_run(code, BACK_TO_BACK_LENGTH, num_banks);
+    code.store(R_WORK, R_WORK + 16, 32'h20);
+    code.exit_warp();
+    kernel.launch(warp, 0, 1, code);
+    return kernel.kernel;
+  endfunction
+
+  // Every instruction reads the destination of the one before it
+  function automatic yws_kernel kernel_dependent_chain(int num_warps, int num_banks);
+    yws_directed kernel;
+    yws_builder  code;
+    int          previous;
+    kernel   = new("issue_dependent_chain", num_banks);
+    code     = kernel.region();
+    previous = R_WORK;
+    for (int i = 0; i < CHAIN_LENGTH; i++) begin
+      int dst;
+      int other;
+      dst   = i % 5 == 4 ? previous : R_WORK + (i % CHAIN_REGS);
+      other = R_WORK + CHAIN_REGS + code.rng.below(REG_COUNT - R_WORK - CHAIN_REGS);
+      case (i % 9)
+        0:       code.put(alu(ALU_ADD, dst, previous, other, -1, '0));
+        1:       code.put(alu(ALU_MAD, dst, other, previous, R_LANE, '0));
+        2:       code.put(sfu(SFU_ROT, dst, previous, R_WARP, -1));
+        3:       code.put(alu(ALU_XOR, dst, R_LANE, previous, -1, '0));
+        4:       code.put(alu(ALU_ADDI, dst, previous, -1, -1, word_t'(i * 7 + 1)));
+        5:       code.load(dst, previous, word_t'(i));
+        6:       code.put(sfu(SFU_HASH, dst, other, other, previous));
+        7:       code.put(alu(ALU_SHL, dst, previous, R_ONE, -1, '0));
+        default: code.put(alu(ALU_SUB, dst, previous, R_LANE, -1, '0));
+      endcase
+      if (i % 13 == 12) code.store(R_LANE, dst, word_t'(i));
+      previous = dst;
+    end
+    code.store(R_LANE, previous, 32'h40);
+    code.exit_warp();
+    for (int w = 0; w < num_warps; w++) kernel.launch(w, 0, num_warps, code);
+    return kernel.kernel;
+  endfunction
+
+  // Uniform and divergent branches back to back, in a loop
+  function automatic yws_kernel kernel_redirect_in_select(int num_sched, int num_banks);
+    yws_directed kernel;
+    yws_builder  code;
+    pc_t         top;
+    pc_t         at;
+    pc_t         jump_pc;
+    pc_t         taken_pc;
+    pc_t         none_pc;
+    pc_t         split_pc;
+    pc_t         over_pc;
+    pc_t         empty_pc;
+    pc_t         back_pc;
+    pc_t         nested_pc;
+    kernel = new("redirect_in_select", num_banks);
+    code   = kernel.region();
+    code.cond_pattern(R_COND, 32'h5A3C_F00F);
+    code.cond_pattern(R_COND + 1, 32'hFF00_0FF0);
+    code.mov(R_COUNTER, 0);
+    code.mov(R_TEMP3, 10);
+    top = code.pc;
+
+    // Jump, then a uniform taken and a uniform not-taken branch
+    jump_pc = code.emit(bra(-1, '0, '0));
+    code.mov(R_WORK, 32'hDEAD_0001);
+    code.patch(jump_pc, code.pc, '0);
+    taken_pc = code.branch(R_ONE);
+    code.mov(R_WORK, 32'hDEAD_0002);
+    code.patch(taken_pc, code.pc, code.pc);
+    none_pc  = code.branch(R_ZERO);
+
+    // Divergent if and else with one instruction per arm
+    split_pc = code.branch(R_COND);
+    code.op2(ALU_ADD, R_WORK + 1, R_WORK + 1, R_LANE);
+    over_pc = code.emit(bra(-1, '0, '0));
+    at      = code.pc;
+    code.op2(ALU_XOR, R_WORK + 2, R_WORK + 2, R_COUNTER);
+    code.patch(split_pc, at, code.pc);
+    code.patch(over_pc, code.pc, '0);
+    code.patch(none_pc, code.pc, code.pc);
+
+    // Divergent branch straight into another, the taken arm empty
+    empty_pc  = code.branch(R_COND + 1);
+    nested_pc = code.branch(R_COND);
+    code.op2(ALU_ADD, R_WORK + 3, R_WORK + 3, R_ONE);
+    code.patch(nested_pc, code.pc, code.pc);
+    code.patch(empty_pc, code.pc, code.pc);
+
+    // Uniform loop back
+    code.addi(R_COUNTER, R_COUNTER, 1);
+    code.op2(ALU_SLT, R_TEMP2, R_COUNTER, R_TEMP3);
+    back_pc = code.branch(R_TEMP2);
+    code.patch(back_pc, top, code.pc);
+    code.store(R_LANE, R_WORK + 1, 32'h30);
+    code.store(R_LANE, R_WORK + 2, 32'h31);
+    code.store(R_LANE, R_WORK + 3, 32'h32);
+    code.exit_warp();
+    for (int w = 0; w < 2 * num_sched; w++) begin
+      kernel.launch(w, 0, 2 * num_sched, code, w == 1 ? mask_t'(32'h0F0F_FFF0) : FULL_MASK);
+    end
+    return kernel.kernel;
+  endfunction
+
+  // Busy warps while two short warps retire and are relaunched in their
+  // slots, each time in a CTA of its own
+  function automatic yws_kernel kernel_launch_in_select(int num_banks, int busy_warps,
+                                                        int relaunches);
+    yws_directed kernel;
+    yws_builder  busy;
+    yws_builder  brief;
+    kernel = new("launch_in_select", num_banks);
+    busy   = kernel.region();
+    independent_run(busy, 300, num_banks);
+    busy.work(40);
+    busy.exit_warp();
+    brief = kernel.region(24);
+    brief.sources.delete();
+    brief.targets.delete();
+    for (int r = R_WORK; r < 24; r++) begin
+      brief.sources.push_back(r);
+      brief.targets.push_back(r);
+    end
+    brief.work(4);
+    brief.store(R_LANE, R_WORK, 32'h50);
+    brief.exit_warp();
+    for (int w = 0; w < busy_warps; w++) kernel.launch(w, 0, busy_warps, busy);
+    for (int i = 0; i < relaunches; i++) begin
+      kernel.launch(busy_warps + i % 2, 1 + i % 14, 1, brief, FULL_MASK, 24);
+    end
+    return kernel.kernel;
+  endfunction
+
+  // Faults right behind runs of independent instructions
+  function automatic yws_kernel kernel_fault_while_selected(int num_sched, int num_banks);
+    yws_directed kernel;
+    yws_builder  code;
+    pc_t         jump_pc;
+    uop_t        uop;
+    kernel = new("fault_while_selected", num_banks);
+
+    // Range fault on a source
+    code   = kernel.region();
+    independent_run(code, 24, num_banks);
+    code.put(alu(ALU_ADD, R_WORK, R_WORK + 1, 45, -1, '0));
+    independent_run(code, 4, num_banks);
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) kernel.launch(s, 0, 6 * num_sched, code);
+
+    // Undefined opcode
+    code = kernel.region();
+    independent_run(code, 24, num_banks);
+    code.put(ctrl(6'd9));
+    independent_run(code, 4, num_banks);
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) kernel.launch(num_sched + s, 0, 6 * num_sched, code);
+
+    // Range fault on the destination, writes still pending
+    code = kernel.region();
+    independent_run(code, 20, num_banks);
+    code.put(sfu(SFU_HASH, R_WORK + 12, R_WORK, R_WORK + 1, R_LANE));
+    code.put(alu(ALU_ADD, R_WORK + 13, R_WORK, R_WORK + 2, -1, '0));
+    code.put(alu(ALU_MOV, 41, -1, -1, -1, 32'h1234));
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) kernel.launch(2 * num_sched + s, 0, 6 * num_sched, code);
+
+    // Undefined opcode at a jump target
+    code = kernel.region();
+    independent_run(code, 16, num_banks);
+    jump_pc = code.emit(bra(-1, '0, '0));
+    code.mov(R_WORK, 32'hDEAD_0003);
+    code.patch(jump_pc, code.pc, '0);
+    code.put(ctrl(6'd40));
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) kernel.launch(3 * num_sched + s, 0, 6 * num_sched, code);
+
+    // Source 2 of a MAD beyond a register count of 20
+    code = kernel.region(20);
+    for (int i = 0; i < 24; i++) begin
+      code.put(alu(ALU_ADD, i % 4 == 3 ? R_WORK + 1 + i % 3 : -1, R_WORK, R_LANE, -1, '0));
+    end
+    uop = alu(ALU_MAD, R_WORK, R_WORK, R_WORK + 1, 20, '0);
+    code.put(uop);
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) begin
+      kernel.launch(4 * num_sched + s, 0, 6 * num_sched, code, FULL_MASK, 20);
+    end
+
+    // Healthy warps alongside
+    code = kernel.region();
+    independent_run(code, 60, num_banks);
+    code.store(R_LANE, R_WORK + 16, 32'h60);
+    code.exit_warp();
+    for (int s = 0; s < num_sched; s++) kernel.launch(5 * num_sched + s, 0, 6 * num_sched, code);
+    return kernel.kernel;
+  endfunction
+
+  // Many warps of independent instructions, enough to issue on every cycle
+  function automatic yws_kernel kernel_reset_in_issue(int num_warps, int num_banks);
+    yws_directed kernel;
+    yws_builder  code;
+    kernel = new("reset_in_issue", num_banks);
+    code   = kernel.region();
+    independent_run(code, 400, num_banks);
+    code.work(20);
+    code.exit_warp();
+    for (int w = 0; w < num_warps; w++) kernel.launch(w, w / CTA_SIZE, CTA_SIZE, code);
+    return kernel.kernel;
+  endfunction
+
+  // Random work on many warps, the warps of short_port (none when -1)
+  // running short_length instructions and the others length
+  function automatic yws_kernel kernel_unit_pressure(string name, int num_warps, int num_sched,
+                                                     int short_port, int length, int short_length,
+                                                     int num_banks);
+    yws_directed kernel;
+    yws_builder  long_code;
+    yws_builder  short_code;
+    kernel     = new(name, num_banks);
+    long_code  = kernel.region();
+    short_code = kernel.region();
+    long_code.work(length);
+    long_code.exit_warp();
+    short_code.work(short_length);
+    short_code.exit_warp();
+    for (int w = 0; w < num_warps; w++) begin
+      kernel.launch(w, w / CTA_SIZE, CTA_SIZE,
+                    w % num_sched == short_port ? short_code : long_code);
+    end
+    return kernel.kernel;
+  endfunction
+
   function automatic void directed_names(ref string names[$]);
     names = '{
         "div_ifelse",

@@ -581,6 +581,546 @@ module yws_tests
   endtask
 
   // ==========================================================================
+  // Issue pipeline tests
+  // ==========================================================================
+
+  localparam int BACK_TO_BACK_WINDOW = 400;
+  localparam real BACK_TO_BACK_IPC_MIN = 0.9;
+  localparam int RESET_ROUNDS = 3;
+  localparam int ISSUE_STREAK = 8;
+  localparam int DISPATCH_GAP_LIMIT = 500;
+  localparam int UNIT_WINDOW = 2_000;
+  localparam int CONTEST_WINDOW = 200;
+  localparam int SCHED_UNIT_CAP = 12;
+
+  typedef struct {
+    logic [31:0] cycles;
+    logic [31:0] issued[MAX_PORTS];
+    logic [31:0] collect_sum;
+    logic [31:0] collect_count;
+    logic [31:0] held[MAX_PORTS];
+  } counters_t;
+
+  // Port activity
+  longint launch_edge       [NUM_WARPS];
+  bit     fetch_awaited     [NUM_WARPS];
+  int     launch_fetch_min;
+  int     launch_streak;
+  int     launch_streak_max;
+  int     dispatch_streak   [MAX_PORTS];
+  int     dispatch_follows  [MAX_PORTS];
+  longint last_dispatch     [MAX_PORTS];
+  int     dispatch_gap_max  [MAX_PORTS];
+  bit     gap_watch;
+
+  initial begin
+    launch_fetch_min  = 1_000_000;
+    launch_streak_max = 0;
+    gap_watch         = 0;
+  end
+
+  // Fetch before launch, so a request and a launch of one slot in one
+  // cycle cannot pair up
+  always @(posedge clk) begin
+    if (ws_env_rst_n !== 1'b1) begin
+      foreach (fetch_awaited[warp]) fetch_awaited[warp] = 0;
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        dispatch_streak[port] = 0;
+        last_dispatch[port]   = cycle;
+      end
+      launch_streak = 0;
+    end else begin
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        if (tb_top.ws_fe_req_valid_f[port] && tb_top.fe_ws_req_ready_f[port] &&
+            fetch_awaited[tb_top.ws_fe_req_f[port].warp]) begin
+          int warp;
+          int gap;
+          warp = int'(tb_top.ws_fe_req_f[port].warp);
+          gap  = int'(cycle - launch_edge[warp]);
+          if (gap < launch_fetch_min) launch_fetch_min = gap;
+          fetch_awaited[warp] = 0;
+        end
+      end
+
+      if (tb_top.cta_ws_launch_valid_x && tb_top.ws_cta_launch_ready_x) begin
+        launch_edge[tb_top.cta_ws_launch_x.warp]   = cycle;
+        fetch_awaited[tb_top.cta_ws_launch_x.warp] = 1;
+        launch_streak++;
+        if (launch_streak > launch_streak_max) launch_streak_max = launch_streak;
+      end else begin
+        launch_streak = 0;
+      end
+
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        if (tb_top.ws_alu_valid_d[port] || tb_top.ws_sfu_valid_d[port] ||
+            tb_top.ws_ldst_valid_d[port]) begin
+          if (gap_watch && int'(cycle - last_dispatch[port]) > dispatch_gap_max[port]) begin
+            dispatch_gap_max[port] = int'(cycle - last_dispatch[port]);
+          end
+          if (dispatch_streak[port] > 0) dispatch_follows[port]++;
+          dispatch_streak[port]++;
+          last_dispatch[port] = cycle;
+        end else begin
+          dispatch_streak[port] = 0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline test helpers
+  // ==========================================================================
+
+  // Short fetch latency and no backpressure
+  function automatic void knobs_fast();
+    fetch_latency_min   = 1;
+    fetch_latency_max   = 1;
+    fetch_ready_pct     = 100;
+    fetch_gap_pct       = 0;
+    fetch_oldest_first  = 1;
+    alu_credits         = MAX_CREDITS;
+    sfu_credits         = 16;
+    sfu_credit_interval = 1;
+    ldst_credits        = 16;
+    ldst_accept_gap_pct = 0;
+    credit_gap_pct      = 0;
+    wb_gap_pct          = 0;
+    launch_gap_pct      = 0;
+    retire_ready_pct    = 100;
+  endfunction
+
+  // Every collector unit waits on a credit most of the time
+  function automatic void knobs_scarce_credits(int credits);
+    knobs_fast();
+    alu_credits  = credits;
+    sfu_credits  = credits;
+    ldst_credits = credits;
+  endfunction
+
+  task automatic counters_restart();
+    tb_top.u_apb.write_ok(ADDR_CTRL, CTRL_COUNT_ENABLE | CTRL_COUNT_CLEAR);
+  endtask
+
+  // Counting stops first, so the values read belong to one set of cycles
+  task automatic counters_freeze(output counters_t values);
+    tb_top.u_apb.write_ok(ADDR_CTRL, 32'h0);
+    tb_top.u_apb.read_ok(ADDR_CYCLES, values.cycles);
+    tb_top.u_apb.read_ok(ADDR_ISSUED0, values.issued[0]);
+    tb_top.u_apb.read_ok(ADDR_ISSUED1, values.issued[1]);
+    tb_top.u_apb.read_ok(ADDR_COLLECT_SUM, values.collect_sum);
+    tb_top.u_apb.read_ok(ADDR_COLLECT_COUNT, values.collect_count);
+    tb_top.u_apb.read_ok(ADDR_UNITS_HELD0, values.held[0]);
+    tb_top.u_apb.read_ok(ADDR_UNITS_HELD1, values.held[1]);
+    tb_top.u_apb.write_ok(ADDR_CTRL, CTRL_COUNT_ENABLE);
+  endtask
+
+  task automatic wait_alu_dispatches(int port, int count);
+    int waited;
+    waited = 0;
+    while (dispatch_count[port][PIPE_ALU] < count) begin
+      if (waited++ > watchdog_cycles) begin
+        fail($sformatf(
+             "port %0d reached %0d of %0d ALU dispatches",
+             port,
+             dispatch_count[port][PIPE_ALU],
+             count
+             ));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_pipes_empty(int port);
+    int waited;
+    waited = 0;
+    while (pipe_pending[port][PIPE_ALU] + pipe_pending[port][PIPE_SFU] +
+           pipe_pending[port][PIPE_LDST] != 0) begin
+      if (waited++ > DRAIN_LIMIT) fail($sformatf("port %0d pipes never drained", port));
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic int live_on_port(int port);
+    int count;
+    count = 0;
+    for (int warp = port; warp < NUM_WARPS; warp += NUM_SCHED) begin
+      count += int'(tb_top.u_cta.live[warp]);
+    end
+    return count;
+  endfunction
+
+  function automatic void check_launch_fetch();
+    $display("[%0d] earliest first fetch %0d cycles after its launch (specification %0d)", cycle,
+             launch_fetch_min, LAUNCH_FETCH_MIN);
+    if (launch_fetch_min < LAUNCH_FETCH_MIN) begin
+      fail($sformatf(
+           "first fetch request %0d cycles after its launch, %0d at the earliest",
+           launch_fetch_min,
+           LAUNCH_FETCH_MIN
+           ));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Collection latency
+  // ==========================================================================
+
+  // The counters are read in the NOP gaps of the program: after the
+  // preamble's writebacks and after each group has dispatched.
+  task automatic test_collect_min();
+    yws_kernel        job;
+    int               port;
+    int               target;
+    logic      [31:0] sum;
+    logic      [31:0] count;
+    logic      [31:0] sum_before;
+    logic      [31:0] count_before;
+    int               sum_seen;
+    int               count_seen;
+    int               wrong_groups;
+
+    knobs_fast();
+    job = kernel_collect_min(NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+    port         = COLLECT_WARP % NUM_SCHED;
+    wrong_groups = 0;
+
+    for (int group = 0; group <= NUM_SRC; group++) begin
+      target = collect_preamble_length(NUM_BANKS) + group * COLLECT_GROUP;
+      wait_alu_dispatches(port, target);
+      wait_pipes_empty(port);
+      wait_cycles(4);
+      tb_top.u_apb.read_ok(ADDR_COLLECT_SUM, sum);
+      tb_top.u_apb.read_ok(ADDR_COLLECT_COUNT, count);
+      if (dispatch_count[port][PIPE_ALU] != target) begin
+        fail("group dispatched before the counters were read");
+      end
+      if (group > 0) begin
+        sum_seen   = int'(sum - sum_before);
+        count_seen = int'(count - count_before);
+        $display(
+            "[%0d] %0d-source group: COLLECT_SUM %0d, COLLECT_COUNT %0d, mean %0.3f (minimum %0d)",
+            cycle, group, sum_seen, count_seen,
+            count_seen == 0 ? 0.0 : real'(sum_seen) / real'(count_seen), COLLECT_LATENCY_MIN);
+        if (count_seen != COLLECT_GROUP || sum_seen != COLLECT_LATENCY_MIN * COLLECT_GROUP) begin
+          wrong_groups++;
+        end
+      end
+      sum_before   = sum;
+      count_before = count;
+    end
+    if (wrong_groups != 0) begin
+      fail($sformatf(
+           "%0d of %0d groups off %0d collections at the bank-free minimum of %0d cycles",
+           wrong_groups,
+           NUM_SRC,
+           COLLECT_GROUP,
+           COLLECT_LATENCY_MIN
+           ));
+    end
+
+    wait_kernel();
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Issue rate of a lone warp
+  // ==========================================================================
+
+  // The fetch unit answers in the cycle after each request. With two
+  // requests of the warp outstanding, up to two instructions arrive per
+  // cycle, so the fetch limit leaves the warp at the issue limit of one per
+  // cycle and the window must show at least 0.9.
+  task automatic test_issue_back_to_back();
+    yws_kernel job;
+    counters_t values;
+    int        start_dispatches;
+    int        window_dispatches;
+    int        follows_start;
+    real       ipc;
+
+    knobs_fast();
+    job = kernel_back_to_back(0, NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+
+    while (model.dispatched < REG_COUNT + 50) @(posedge clk);
+    counters_restart();
+    start_dispatches = model.dispatched;
+    follows_start    = dispatch_follows[0];
+    wait_cycles(BACK_TO_BACK_WINDOW);
+    counters_freeze(values);
+    window_dispatches = model.dispatched - start_dispatches;
+    if (model.dispatched >= REG_COUNT + BACK_TO_BACK_LENGTH) begin
+      fail("the run ended inside the measured window");
+    end
+
+    if (values.cycles == 0) fail("CYCLES did not count");
+    ipc = real'(values.issued[0]) / real'(values.cycles);
+    $display(
+        "[%0d] lone warp: ISSUED0 %0d in %0d cycles, %0.3f per cycle (bound %0.2f), %0d dispatches seen",
+        cycle, values.issued[0], values.cycles, ipc, BACK_TO_BACK_IPC_MIN, window_dispatches);
+    $display("[%0d] %0d of those dispatches came the cycle after another", cycle,
+             dispatch_follows[0] - follows_start);
+    if (ipc < BACK_TO_BACK_IPC_MIN) begin
+      fail($sformatf("lone warp issues %0.3f per cycle, below %0.2f", ipc, BACK_TO_BACK_IPC_MIN));
+    end
+
+    wait_kernel();
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Dependencies, redirects and faults
+  // ==========================================================================
+
+  task automatic test_issue_dependent_chain();
+    knobs_fast();
+    alu_latency      = 1;
+    sfu_latency_min  = 2;
+    sfu_latency_max  = 6;
+    ldst_accept_max  = 1;
+    ldst_reject_pct  = 0;
+    ldst_latency_min = 2;
+    ldst_latency_max = 6;
+    run_to_end(kernel_dependent_chain(2 * NUM_SCHED, NUM_BANKS));
+  endtask
+
+  task automatic test_redirect_in_select();
+    knobs_fast();
+    run_to_end(kernel_redirect_in_select(NUM_SCHED, NUM_BANKS));
+  endtask
+
+  task automatic test_fault_while_selected();
+    knobs_fast();
+    run_to_end(kernel_fault_while_selected(NUM_SCHED, NUM_BANKS));
+  endtask
+
+  // ==========================================================================
+  // Launch while others issue
+  // ==========================================================================
+
+  task automatic test_launch_in_select();
+    yws_kernel job;
+    knobs_fast();
+    job = kernel_launch_in_select(NUM_BANKS, 8, 12);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+    wait_kernel();
+    $display("[%0d] longest run of launches on consecutive cycles %0d", cycle, launch_streak_max);
+    if (launch_streak_max < 8) fail("launches never ran on consecutive cycles");
+    check_launch_fetch();
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Reset while issuing
+  // ==========================================================================
+
+  task automatic wait_issue_streak();
+    int waited;
+    bit every_port;
+    waited = 0;
+    forever begin
+      every_port = 1;
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        if (dispatch_streak[port] < ISSUE_STREAK) every_port = 0;
+      end
+      if (every_port) break;
+      if (waited++ > 30_000) fail("never a dispatch on every cycle");
+      @(posedge clk);
+    end
+  endtask
+
+  // An APB read waits in reset and must complete on the first edge after it
+  task automatic first_cycle_read();
+    logic [31:0] data;
+    logic        error;
+    tb_top.u_apb.read(ADDR_CTRL, data, error);
+    if (tb_top.u_apb.access_edge != env_first_edge) begin
+      fail($sformatf(
+           "APB read completed at edge %0d, first edge out of reset %0d",
+           tb_top.u_apb.access_edge,
+           env_first_edge
+           ));
+    end
+    if (error !== 1'b0 || data !== CTRL_COUNT_ENABLE) begin
+      fail($sformatf("APB read of CTRL in the first cycle: %h, PSLVERR %b", data, error));
+    end
+  endtask
+
+  task automatic test_reset_in_issue();
+    yws_kernel job;
+    int        warps;
+    warps = 16 * NUM_SCHED;
+    knobs_fast();
+    job = kernel_reset_in_issue(warps, NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      tb_top.u_cta.run(job);
+      wait_cycles(pick_range(100, 600));
+      wait_issue_streak();
+      $display("[%0d] reset with every port dispatching, %0d items in flight", cycle,
+               total_pending());
+      reset_enter();
+      tb_top.u_cta.run(job);
+      fork
+        first_cycle_read();
+      join_none
+      wait_cycles(pick_range(1, 6));
+      reset_leave();
+      check_first_launch();
+      wait fork;
+    end
+
+    wait_kernel();
+    check_launch_fetch();
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Collector unit reuse
+  // ==========================================================================
+
+  task automatic test_unit_reuse();
+    yws_kernel job;
+    counters_t values;
+    real       held;
+    int        warps;
+    warps = 3 * NUM_CU > NUM_WARPS ? NUM_WARPS : 3 * NUM_CU;
+    knobs_scarce_credits(2);
+    job = kernel_unit_pressure("unit_reuse", warps, NUM_SCHED, -1, 150, 150, NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+    gap_watch = 1;
+
+    wait_cycles(1_000);
+    counters_restart();
+    wait_cycles(UNIT_WINDOW);
+    counters_freeze(values);
+    if (tb_top.u_cta.done()) fail("kernel finished inside the measured window");
+    held = real'(values.held[0] + values.held[1]) / real'(values.cycles);
+    $display("[%0d] mean collector units held %0.3f of %0d, ISSUED %0d %0d in %0d cycles", cycle,
+             held, NUM_CU, values.issued[0], values.issued[1], values.cycles);
+    if (values.held[0] + values.held[1] > NUM_CU * values.cycles) begin
+      fail("more collector units held than exist");
+    end
+    if (held < real'(NUM_CU - 1)) begin
+      fail($sformatf("only %0.3f units held on average, the units were not kept busy", held));
+    end
+
+    wait_kernel();
+    gap_watch = 0;
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      $display("[%0d] port %0d longest gap between dispatches %0d cycles", cycle, port,
+               dispatch_gap_max[port]);
+      if (dispatch_gap_max[port] > DISPATCH_GAP_LIMIT) begin
+        fail($sformatf("port %0d went %0d cycles without a dispatch", port, dispatch_gap_max[port]
+             ));
+      end
+    end
+    finish_test();
+  endtask
+
+  // Scheduler 1 runs short programs, so scheduler 0 first contests every
+  // unit and then has all of them to itself
+  task automatic test_dual_contested_unit();
+    yws_kernel job;
+    counters_t values;
+    int        windows_both;
+    int        windows_alone;
+    real       mean;
+    real       mean_max      [MAX_PORTS];
+    real       alone_max;
+    int        issued_min    [MAX_PORTS];
+    int        live_start    [MAX_PORTS];
+
+    if (NUM_SCHED != 2) fail("dual_contested_unit needs the dual variant");
+    knobs_scarce_credits(1);
+    job = kernel_unit_pressure("dual_contested_unit", 32, NUM_SCHED, 1, 260, 80, NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+    windows_both  = 0;
+    windows_alone = 0;
+    alone_max     = 0.0;
+    mean_max      = '{default: 0.0};
+    issued_min    = '{default: 1_000_000};
+    wait_cycles(200);
+
+    while (!tb_top.u_cta.done()) begin
+      for (int port = 0; port < NUM_SCHED; port++) live_start[port] = live_on_port(port);
+      counters_restart();
+      wait_cycles(CONTEST_WINDOW);
+      counters_freeze(values);
+      if (values.cycles == 0) fail("CYCLES did not count");
+
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        mean = real'(values.held[port]) / real'(values.cycles);
+        if (mean > mean_max[port]) mean_max[port] = mean;
+        if (values.held[port] > SCHED_UNIT_CAP * values.cycles) begin
+          fail($sformatf(
+               "scheduler %0d held %0.3f units on average over %0d cycles, cap %0d",
+               port,
+               mean,
+               values.cycles,
+               SCHED_UNIT_CAP
+               ));
+        end
+      end
+      if (values.held[0] + values.held[1] > NUM_CU * values.cycles) begin
+        fail("more collector units held than exist");
+      end
+
+      if (live_start[0] > 0 && live_start[1] > 0 && live_on_port(
+              0
+          ) > 0 && live_on_port(
+              1
+          ) > 0) begin
+        windows_both++;
+        for (int port = 0; port < NUM_SCHED; port++) begin
+          if (int'(values.issued[port]) < issued_min[port]) begin
+            issued_min[port] = int'(values.issued[port]);
+          end
+          if (values.issued[port] == 0) begin
+            fail($sformatf("scheduler %0d issued nothing in a contested window", port));
+          end
+        end
+      end else if (live_start[1] == 0 && live_on_port(0) > 0) begin
+        windows_alone++;
+        mean = real'(values.held[0]) / real'(values.cycles);
+        if (mean > alone_max) alone_max = mean;
+      end
+    end
+
+    $display("[%0d] %0d contested windows, %0d with scheduler 0 alone", cycle, windows_both,
+             windows_alone);
+    $display("[%0d] highest window mean held %0.3f / %0.3f (cap %0d), alone %0.3f", cycle,
+             mean_max[0], mean_max[1], SCHED_UNIT_CAP, alone_max);
+    $display("[%0d] fewest instructions issued in a contested window %0d / %0d", cycle,
+             issued_min[0], issued_min[1]);
+    if (windows_both < 3 || windows_alone < 3) fail("too few contested or lone windows");
+    if (alone_max <= real'(NUM_CU / NUM_SCHED)) begin
+      fail($sformatf(
+           "scheduler 0 alone held at most %0.3f units, the cap was never contested", alone_max));
+    end
+    finish_test();
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -588,6 +1128,8 @@ module yws_tests
     string names[$];
     directed_names(names);
     $display("smoke straight reset_alone reset_mid reset_first_cycle csr perf structured");
+    $display("collect_min issue_back_to_back issue_dependent_chain redirect_in_select");
+    $display("launch_in_select fault_while_selected reset_in_issue unit_reuse dual_contested_unit");
     foreach (names[index]) $display("directed_%s", names[index]);
   endtask
 
@@ -614,6 +1156,15 @@ module yws_tests
       "reset_first_cycle": test_reset_first_cycle();
       "csr": test_csr();
       "perf": test_perf();
+      "collect_min": test_collect_min();
+      "issue_back_to_back": test_issue_back_to_back();
+      "issue_dependent_chain": test_issue_dependent_chain();
+      "redirect_in_select": test_redirect_in_select();
+      "launch_in_select": test_launch_in_select();
+      "fault_while_selected": test_fault_while_selected();
+      "reset_in_issue": test_reset_in_issue();
+      "unit_reuse": test_unit_reuse();
+      "dual_contested_unit": test_dual_contested_unit();
       "list": begin
         list_tests();
         $finish;
