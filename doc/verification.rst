@@ -81,25 +81,34 @@ Testbench      Content
 The top-level tests are listed in ``dv/tests/tests.list`` and run on both
 variants. The list below names the groups.
 
-======================== =====================================================================
-Test                     Content
-======================== =====================================================================
-``smoke``                4 warps of short straight-line code
-``straight``             48 warps, 40 registers, random straight-line code with loads and stores, backpressure on every port, seeds 1 to 3, and seed 11 with whole-mask rejects
-``structured``           Random nested if and else, loops with lane-dependent trip counts, divergent break and continue, barriers and divergent exits, seeds 1 to 3
-``reset_alone``          Reset with nothing running, then a launch in the first cycle after reset
-``reset_mid``            Reset with loads and stores in flight and writebacks queued, then relaunch
-``reset_first_cycle``    Credits, launch and a fetch at the first cycles after reset, one credit per pipe so a lost credit hangs
-``csr``                  Identification, configuration, counters, clear and error responses
-``perf``                 The performance workload of the specification, measured in the control registers
-``directed_div_*``       If and else, nesting to exactly 16, overflow at 17, 32-iteration loop, continue and break loop
-``directed_exit_*``      EXIT in both arms, EXIT then work, EXIT at depth 3
-``directed_fault_*``     Register range, undefined opcode, faults after the final EXIT, fault at the reconvergence PC
-``directed_*_rpc``       Do-while at the end of an if with fast fetch, arm ending just before the reconvergence PC with the stack busy
-``directed_barrier_*``   Exited warps, late launches, a faulting warp, a store and EXIT before another warp's load
-``directed_ldst_*``      Store and load with 32 lanes rejected one lane per pass
-``directed_wb_*``        Writebacks held back then released against reads on one bank
-======================== =====================================================================
+=========================== =====================================================================
+Test                        Content
+=========================== =====================================================================
+``smoke``                   4 warps of short straight-line code
+``straight``                48 warps, 40 registers, random straight-line code with loads and stores, backpressure on every port, seeds 1 to 3, and seed 11 with whole-mask rejects
+``structured``              Random nested if and else, loops with lane-dependent trip counts, divergent break and continue, barriers and divergent exits, seeds 1 to 3
+``reset_alone``             Reset with nothing running, then a launch in the first cycle after reset
+``reset_mid``               Reset with loads and stores in flight and writebacks queued, then relaunch
+``reset_first_cycle``       Credits, launch and a fetch at the first cycles after reset, one credit per pipe so a lost credit hangs
+``csr``                     Identification, configuration, counters, clear and error responses
+``perf``                    The performance workload of the specification, measured in the control registers
+``collect_min``             One warp reads registers on distinct banks with no write in flight, with one, two and three sources, and the mean collection latency must equal the bank-free minimum
+``issue_back_to_back``      One warp runs independent ALU instructions with fetch answered in one cycle and must issue at least 0.9 instructions per cycle
+``issue_dependent_chain``   Every instruction reads the destination of the one before, through the ALU, SFU and loads, with a one-cycle ALU
+``redirect_in_select``      Jumps, uniform branches and divergent branches back to back in a loop, with fetch answered in one cycle
+``launch_in_select``        Two slots retire and are relaunched twelve times while eight warps issue, launches on consecutive cycles, first fetch at least two cycles after the launch
+``fault_while_selected``    Register range faults and undefined opcodes right behind runs of independent instructions, at a jump target and with writes pending
+``reset_in_issue``          Reset while every port dispatches on every cycle, three times, each followed by a launch and an APB read in the first cycle after reset
+``unit_reuse``              Three warps per collector unit with scarce credits, nearly every unit held, no port idle for 500 cycles
+``dual_contested_unit``     Dual variant only. Scheduler 0 contests every unit and then runs alone, at most 12 units held on average by either scheduler in every 200-cycle window, and both schedulers issue in every contested window
+``directed_div_*``          If and else, nesting to exactly 16, overflow at 17, 32-iteration loop, continue and break loop
+``directed_exit_*``         EXIT in both arms, EXIT then work, EXIT at depth 3
+``directed_fault_*``        Register range, undefined opcode, faults after the final EXIT, fault at the reconvergence PC
+``directed_*_rpc``          Do-while at the end of an if with fast fetch, arm ending just before the reconvergence PC with the stack busy
+``directed_barrier_*``      Exited warps, late launches, a faulting warp, a store and EXIT before another warp's load
+``directed_ldst_*``         Store and load with 32 lanes rejected one lane per pass
+``directed_wb_*``           Writebacks held back then released against reads on one bank
+=========================== =====================================================================
 
 Random tests use fixed seeds, random initial flop and RAM contents
 (Verilator ``--x-initial unique`` with ``+verilator+rand+reset+2``) and random
