@@ -119,6 +119,49 @@ mutants-check:
 	dv/tools/mutants run --check --jobs $(JOBS)
 
 # ============================================================================
+# Coverage
+# ============================================================================
+
+# Separate builds with line, branch and user coverage, run over the unit
+# testbenches and the whole top-level list of both variants
+COV          := $(BUILD)/cov
+COV_FLAGS    := --coverage-line --coverage-user
+COV_UNITS    := $(addprefix $(COV)/unit/,$(addsuffix /result,$(UNITS)))
+COV_TOPS     := $(addprefix $(COV)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
+COV_EXCLUDE  := dv/coverage/exclusions.txt
+
+.PHONY: coverage
+coverage: $(COV_UNITS) $(COV_TOPS)
+	@rm -f $(COV)/top/*/*.result $(COV)/top/*/*.dat
+	@grep -vE '^\s*(#|$$)' dv/tests/tests.list | sed 's/ known:.*//' \
+	  | awk -v dir=$(COV)/top '{ print $$0 " +verilator+coverage+file+" dir "/" $$1 "/" $$2 ".dat" }' \
+	  > $(COV)/tests.list
+	dv/tools/regress top $(COV)/top $(COV)/tests.list $(JOBS)
+	@status=0; \
+	 dv/tools/regress summary $(COV) dv/tests/tests.list || status=1; \
+	 dv/tools/coverage merge $(COV) $(COV)/merged.dat || status=1; \
+	 dv/tools/coverage report $(COV)/merged.dat $(RTL_F) $(COV_EXCLUDE) > $(COV)/report.txt || status=1; \
+	 cat $(COV)/report.txt; \
+	 exit $$status
+
+$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/coverage.dat
+	@if $(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< \
+	     --top-module tb_$* > $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 \
+	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
+	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
+	 else echo "FAIL unit_$* build" > $@; fi
+	@cat $@
+
+$(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
+	@mkdir -p $(COV)/top/$*
+	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
+	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
+	  > $(COV)/top/$*/build.log 2>&1 || (tail -40 $(COV)/top/$*/build.log; false)
+
+# ============================================================================
 # Protocol models, run outside CI
 # ============================================================================
 
