@@ -252,6 +252,121 @@ module yws_collector_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Upward references reach unit signals outside the checker ports, so the
+  // port list stays as it is.
+  localparam int COVER_PASS_W = $clog2(NUM_LANES) + 1;
+
+  logic [NUM_SCHED-1:0][NUM_PIPES-1:0][CREDIT_W-1:0] cover_credit_q;
+  logic [NUM_CU-1:0][COVER_PASS_W-1:0]                cover_pass_q;
+  logic [NUM_SCHED-1:0]                               cover_accept_fire;
+  mask_t [NUM_SCHED-1:0]                              cover_accept_mask;
+  logic [NUM_SCHED-1:0][COVER_PASS_W-1:0]             cover_accept_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_credit_q <= '0;
+    end else begin
+      cover_credit_q <= credit_count_x;
+    end
+  end
+
+  // Requested mask and pass count of the unit an accept response frees or
+  // replays, in the cycle the response leaves the accept register
+  always_comb begin
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      cover_accept_fire[p] = |accept_unit_x[p];
+      cover_accept_mask[p] = '0;
+      cover_accept_pass[p] = '0;
+      for (int u = 0; u < NUM_CU; u++) begin
+        if (accept_unit_x[p][u]) begin
+          cover_accept_mask[p] = cover_accept_mask[p] | yws_collector.unit_payload_x[u].mask;
+          cover_accept_pass[p] = cover_accept_pass[p] | cover_pass_q[u];
+        end
+      end
+    end
+  end
+
+  // Passes of a request that started with all lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_pass_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_SCHED; p++) begin
+        for (int u = 0; u < NUM_CU; u++) begin
+          if (cover_accept_fire[p] && accept_unit_x[p][u]) begin
+            if (yws_collector.accept_reject_x[p] == '0) begin
+              cover_pass_q[u] <= '0;
+            end else if (cover_accept_mask[p] == '1) begin
+              cover_pass_q[u] <= COVER_PASS_W'(1);
+            end else if (cover_pass_q[u] != '0) begin
+              cover_pass_q[u] <= cover_pass_q[u] + COVER_PASS_W'(1);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_SCHED; p++) begin : g_cover_port
+    c_credit_out_alu :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_credit_q[p][UNIT_ALU] != '0 && credit_count_x[p][UNIT_ALU] == '0);
+
+    c_credit_out_sfu :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_credit_q[p][UNIT_SFU] != '0 && credit_count_x[p][UNIT_SFU] == '0);
+
+    c_credit_out_ldst :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_credit_q[p][UNIT_LDST] != '0 && credit_count_x[p][UNIT_LDST] == '0);
+
+    c_reject_whole_mask :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_accept_fire[p] && cover_accept_mask[p] != '0 &&
+      yws_collector.accept_reject_x[p] == cover_accept_mask[p]);
+
+    c_reject_all_lanes :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_accept_fire[p] && yws_collector.accept_reject_x[p] == '1);
+
+    // Last of 32 passes, one lane accepted per pass
+    c_replay_all_lanes :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cover_accept_fire[p] && yws_collector.accept_reject_x[p] == '0 &&
+      cover_accept_pass[p] == COVER_PASS_W'(NUM_LANES - 1));
+  end
+
+  c_urgent_beats_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    |(wb_oc_urgent_c1 & yws_collector.arb_conflict_c1));
+
+  c_perr_accept_none :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    yws_collector.oc_cr_perr_valid_x && yws_collector.oc_cr_perr_x == PERR_ACCEPT_NONE);
+
+  c_perr_credit_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    yws_collector.oc_cr_perr_valid_x && yws_collector.oc_cr_perr_x == PERR_CREDIT_OVER);
+
+  // The last free unit is offered to one scheduler only, so the contest is
+  // taken as an allocation with one free unit and both schedulers below cap.
+  if (NUM_SCHED == 2) begin : g_cover_dual
+    localparam logic [4:0] COVER_CAP = 5'(MAX_CU_PER_SCHED_DUAL);
+
+    c_dual_contested_unit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      |sch_oc_alloc_valid_i && $countones(unit_free_x) == 1 &&
+      oc_cr_held_x[0] < COVER_CAP && oc_cr_held_x[1] < COVER_CAP);
+
+    c_dual_held_cap :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (oc_cr_held_x[0] == COVER_CAP || oc_cr_held_x[1] == COVER_CAP) && |unit_free_x);
+  end
+
 endmodule
 
 bind yws_collector yws_collector_chk #(

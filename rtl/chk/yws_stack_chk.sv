@@ -189,6 +189,33 @@ module yws_stack_chk
   assert property (@(posedge clk) disable iff (!rst_n) decide_pop |-> (cur_depth != '0))
   else $error("yws_stack: pop at depth 0");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam int COVER_LOCAL_W = (LW > 1) ? $clog2(LW) : 1;
+
+  logic cover_depth_full;
+  logic cover_exit_divergent;
+
+  always_comb begin
+    logic [COVER_LOCAL_W-1:0] event_local;
+    event_local      = sch_rs_event_i.warp[COVER_LOCAL_W-1:0];
+    cover_depth_full = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      cover_depth_full = cover_depth_full || (ctx_depth_q[w] == DEPTH_W'(STACK_DEPTH));
+    end
+    cover_exit_divergent = sch_rs_event_valid_i && rs_sch_event_ready_i &&
+                           sch_rs_event_i.is_exit && int'(event_local) < LW &&
+                           ctx_depth_q[event_local] != '0;
+  end
+
+  c_stack_depth_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_depth_full);
+
+  c_exit_while_divergent :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_exit_divergent);
+
 endmodule
 
 bind yws_stack yws_stack_chk #(.NUM_SCHED(NUM_SCHED)) u_chk (.*);

@@ -173,6 +173,41 @@ module yws_warp_ctrl_chk
     else $error("warp_ctrl: CTA slot %0d retired more warps than finished", c);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic cover_retire_fire;
+  logic cover_barrier_exited;
+
+  assign cover_retire_fire = ws_cta_retire_valid_x && cta_ws_retire_ready_x;
+
+  // Release condition of the unit, taken with finished warps in the count
+  always_comb begin
+    cover_barrier_exited = 1'b0;
+    for (int c = 0; c < CTA_SLOTS; c++) begin
+      cover_barrier_exited = cover_barrier_exited ||
+          (cta_arrivals_q[c] != '0 && cta_finished_q[c] != '0 &&
+           (WARP_W + 1)'(cta_arrivals_q[c]) + (WARP_W + 1)'(cta_finished_q[c]) ==
+           (WARP_W + 1)'(cta_warps_q[c]));
+    end
+  end
+
+  c_barrier_with_exited :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_barrier_exited);
+
+  c_fault_reg_range :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_retire_fire && ws_cta_retire_x.status == STATUS_REG_RANGE);
+
+  c_fault_bad_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_retire_fire && ws_cta_retire_x.status == STATUS_BAD_OPCODE);
+
+  c_fault_stack_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_retire_fire && ws_cta_retire_x.status == STATUS_STACK_OVERFLOW);
+
 endmodule
 
 bind yws_warp_ctrl yws_warp_ctrl_chk u_chk (.*);

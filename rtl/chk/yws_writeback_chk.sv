@@ -145,6 +145,44 @@ module yws_writeback_chk
     else $error("bank %0d release count differs from the lane mask", b);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic cover_read_wins;
+  logic cover_urgent_full;
+  logic cover_urgent_age;
+
+  always_comb begin
+    cover_read_wins   = 1'b0;
+    cover_urgent_full = 1'b0;
+    cover_urgent_age  = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cover_read_wins = cover_read_wins ||
+          (|bank_head_target[b] && oc_wb_read_grant_c1[b] && !wb_oc_urgent_c1[b]);
+      cover_urgent_full = cover_urgent_full ||
+          (wb_oc_urgent_c1[b] && |(bank_head_target[b] & fifo_full));
+      cover_urgent_age = cover_urgent_age ||
+          (wb_oc_urgent_c1[b] && !(|(bank_head_target[b] & fifo_full)));
+    end
+  end
+
+  c_wb_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) |fifo_full);
+
+  c_read_wins_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_read_wins);
+
+  c_urgent_by_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_urgent_full);
+
+  c_urgent_by_age :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_urgent_age);
+
+  // Upward reference, so the checker ports stay as they are
+  c_perr_wb_free_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) yws_writeback.wb_cr_perr_valid_x);
+
 endmodule
 
 bind yws_writeback yws_writeback_chk #(
