@@ -298,4 +298,20 @@ module tb_top;
     end
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Sampled as reset is asserted, on the values the ports held before it
+  covergroup cg_reset_busy @(negedge rst_n);
+    cp_every_port_busy: coverpoint (
+        cta_ws_launch_valid_x && ws_cta_retire_valid_x && |ws_fe_req_valid_f &&
+        |fe_ws_rsp_valid_r && |(ws_alu_valid_d | ws_sfu_valid_d | ws_ldst_valid_d) &&
+        |ldst_ws_accept_valid_d && |pipe_ws_wb_valid_w && apb_ws_psel_x) {
+      bins busy = {1'b1};
+    }
+  endgroup
+
+  cg_reset_busy reset_busy_cover = new();
+
 endmodule
