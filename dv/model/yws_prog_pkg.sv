@@ -801,12 +801,15 @@ package yws_prog_pkg;
   endfunction
 
   // Level i of an if/else chain nested in the taken arm. Each level holds
-  // two entries there, and extra adds an if at the deepest point
-  function automatic void nest_levels(yws_builder code, int level, int levels, bit extra);
+  // two entries there. At the deepest point extra 1 adds an if that needs a
+  // reconvergence entry, and extra 2 a branch that reconverges at the
+  // current reconvergence PC and so needs only a path entry.
+  function automatic void nest_levels(yws_builder code, int level, int levels, int extra);
     pc_t branch_pc;
     pc_t jump_pc;
     pc_t else_pc;
     pc_t extra_pc;
+    pc_t skip_pc;
     branch_pc = code.branch(R_WORK + level);
     code.addi(30, 30, word_t'(level));
     jump_pc = code.emit(bra(-1, '0, '0));
@@ -815,10 +818,16 @@ package yws_prog_pkg;
       nest_levels(code, level + 1, levels, extra);
     end else begin
       code.addi(31, 31, word_t'(level));
-      if (extra) begin
+      if (extra == 1) begin
         extra_pc = code.branch(R_WORK + level + 1);
         code.addi(34, 34, 1);
         code.patch(extra_pc, code.pc, code.pc);
+      end else if (extra == 2) begin
+        extra_pc = code.branch(R_WORK + level + 1);
+        code.addi(34, 34, 1);
+        skip_pc = code.pc;
+        code.addi(35, 35, 1);
+        code.patch(extra_pc, skip_pc, code.pc);
       end
     end
     code.addi(32, 32, word_t'(level));
@@ -827,7 +836,7 @@ package yws_prog_pkg;
     code.op2(ALU_XOR, 33, 33, 30);
   endfunction
 
-  function automatic yws_kernel directed_nest(string name, int num_banks, bit extra);
+  function automatic yws_kernel directed_nest(string name, int num_banks, int extra);
     yws_directed kernel;
     yws_builder  code;
     kernel = new(name, num_banks);
@@ -1482,6 +1491,7 @@ package yws_prog_pkg;
         "div_ifelse",
         "div_nested16",
         "div_overflow",
+        "div_overflow_path",
         "div_loop32",
         "div_continue_break",
         "exit_both_arms",
@@ -1507,6 +1517,7 @@ package yws_prog_pkg;
       "div_ifelse":          return directed_div_ifelse(num_banks);
       "div_nested16":        return directed_nest(name, num_banks, 0);
       "div_overflow":        return directed_nest(name, num_banks, 1);
+      "div_overflow_path":   return directed_nest(name, num_banks, 2);
       "div_loop32":          return directed_div_loop32(num_banks);
       "div_continue_break":  return directed_div_continue_break(num_banks);
       "exit_both_arms":      return directed_exit_both_arms(num_banks);
