@@ -125,13 +125,14 @@ mutants-check:
 # Separate builds with line, branch and user coverage, run over the unit
 # testbenches and the whole top-level list of both variants
 COV          := $(BUILD)/cov
-COV_FLAGS    := --coverage-line --coverage-user
+COV_CONFIG   := dv/coverage/coverage.vlt
+COV_FLAGS    := --coverage-line --coverage-user $(COV_CONFIG)
 COV_UNITS    := $(addprefix $(COV)/unit/,$(addsuffix /result,$(UNITS)))
 COV_TOPS     := $(addprefix $(COV)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 COV_EXCLUDE  := dv/coverage/exclusions.txt
 
 .PHONY: coverage
-coverage: $(COV_UNITS) $(COV_TOPS)
+coverage: $(COV_TOPS) $(COV_UNITS)
 	@rm -f $(COV)/top/*/*.result $(COV)/top/*/*.dat
 	@grep -vE '^\s*(#|$$)' dv/tests/tests.list | sed 's/ known:.*//' \
 	  | awk -v dir=$(COV)/top '{ print $$0 " +verilator+coverage+file+" dir "/" $$1 "/" $$2 ".dat" }' \
@@ -144,7 +145,7 @@ coverage: $(COV_UNITS) $(COV_TOPS)
 	 cat $(COV)/report.txt; \
 	 exit $$status
 
-$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(COV_CONFIG) $(wildcard dv/unit/%/*.sv)
 	@mkdir -p $(@D)
 	@rm -f $@ $(@D)/coverage.dat
 	@if $(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< \
@@ -155,7 +156,7 @@ $(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/
 	 else echo "FAIL unit_$* build" > $@; fi
 	@cat $@
 
-$(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
+$(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_CONFIG)
 	@mkdir -p $(COV)/top/$*
 	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
