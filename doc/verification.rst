@@ -112,9 +112,120 @@ Two Murphi models check the LDST replay protocol and the scoreboard pipeline
 (``make model``, outside CI). They are described in
 ``doc/protocol_models.rst``.
 
-6. Not Yet Run
+6. Coverage
+===========
+
+6.1 Runs
+--------
+
+``make coverage`` builds the unit testbenches and the top-level testbench of
+both variants a second time, with Verilator ``--coverage-line`` and
+``--coverage-user``, in ``build/cov``. It runs every unit testbench and every
+line of ``dv/tests/tests.list`` on both variants, so the coverage run holds
+exactly the tests of ``make test``. Each run writes its own data file. The
+files of the runs that passed are merged with ``verilator_coverage --write``
+and reported by ``dv/tools/coverage``. A run that fails is left out of the
+merge and named in the output, and the target then fails.
+
+The figures cover the shipped RTL, which is the list of files in
+``rtl/yws.f``. Points in the checkers and the testbench are left out of the
+line and branch figures. A new RTL file is picked up from the file list
+without any change to the target.
+
+6.2 Figures
+-----------
+
+The figures are computed from the merged data file as follows.
+
+- A point is identified by its file, line, column, type and comment. Counts
+  of one point in different instances, variants and runs are added, so a
+  point is hit when any instance in any run hits it.
+- The line figure counts the points of type ``line`` (page ``v_line``).
+  Verilator places one on each block of statements, on the first line of the
+  block, and names it by comment: ``block`` for the body of a process,
+  ``case`` for each case item, the default included, and ``if``, ``elsif``
+  and ``else`` for the arms of an ``if`` chain that carry no branch point.
+  The figure counts blocks, not source lines, and a continuous assignment
+  carries no point.
+- The branch figure counts the points of type ``branch`` (page
+  ``v_branch``): the ``if`` and ``else`` outcome of each ``if`` statement,
+  and the ``cond_then`` and ``cond_else`` outcome of each conditional
+  operator. Case items count as lines, not branches.
+- Each figure is the number of points hit over the number of points, per RTL
+  file and in total, after exclusions. Code that is not elaborated in either
+  variant carries no point and is not counted.
+- Any other point type in an RTL file, an unparsed line of the data file or
+  a missing data file of a passing run fails the target.
+
+The total must reach 90 % for lines and 90 % for branches. A miss prints
+the figure and fails the target.
+
+6.3 Exclusions
+--------------
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one line each, as
+file, kind, a text of the source line and the reason. The kind is ``line``
+or ``branch``, optionally with the point's comment (``branch:if``). A point
+is left out when it is of that kind and its source line in that file
+contains the text, so an exclusion follows its line when the file is edited.
+A text written as ``above >> text`` also needs ``above`` in the line before.
+An exclusion that matches no point fails the target. Only code that no
+shipped configuration can reach is excluded. The exclusions are listed
+below.
+
+==================== ========================================== =============================================================================
+File                 Points                                     Reason
+==================== ========================================== =============================================================================
+``yws_stack.sv``     Depth-0 arms of the EXIT and POP decisions The stack checker asserts that no pop is decided at depth 0 (``a_pop_depth``)
+``yws_stack.sv``     Default arm of the engine state            The state is reset and only written with its five named states
+``yws_warp_ctrl.sv`` Default arm of the warp state              The state is reset and only written with its five named states
+==================== ========================================== =============================================================================
+
+6.4 Cover Points
+----------------
+
+Every cover point of the test plan is a ``cover property`` in the trailing
+section of a bound checker or a covergroup in the testbench. The hit counts
+are read from the merged data file, because ``get_coverage()`` returns 0 in
+Verilator. Counts of one point over its instances (ports, banks) and runs are
+added. Every point must be hit, and a ``cover property`` label found in
+``rtl/chk`` or ``dv/tb`` but missing from the data fails the target. The
+points are listed below.
+
+========================== ====================== ===================================================================
+Point                      Written in             Hit when
+========================== ====================== ===================================================================
+``c_stack_depth_full``     ``yws_stack_chk``      A warp's stack depth reaches 16
+``c_exit_while_divergent`` ``yws_stack_chk``      The stack takes an EXIT event from a warp at a depth above 0
+``c_barrier_with_exited``  ``yws_warp_ctrl_chk``  A CTA's barrier count is complete with finished warps in it
+``c_fault_reg_range``      ``yws_warp_ctrl_chk``  A retire record with the register-range fault is accepted
+``c_fault_bad_opcode``     ``yws_warp_ctrl_chk``  A retire record with the undefined-opcode fault is accepted
+``c_fault_stack_overflow`` ``yws_warp_ctrl_chk``  A retire record with the stack-overflow fault is accepted
+``c_perr_wb_free_entry``   ``yws_writeback_chk``  A writeback naming a free pending-write entry is dropped and logged
+``c_perr_accept_none``     ``yws_collector_chk``  An accept response with no request outstanding is logged
+``c_perr_credit_over``     ``yws_collector_chk``  A credit above the counter's limit is logged
+``c_credit_out_alu``       ``yws_collector_chk``  A port's ALU credit count falls to zero
+``c_credit_out_sfu``       ``yws_collector_chk``  A port's SFU credit count falls to zero
+``c_credit_out_ldst``      ``yws_collector_chk``  A port's LDST credit count falls to zero
+``c_wb_fifo_full``         ``yws_writeback_chk``  A write FIFO is full
+``c_read_wins_bank``       ``yws_writeback_chk``  A bank grants a read while a FIFO head waits for it and no write is urgent
+``c_urgent_beats_read``    ``yws_collector_chk``  An urgent write takes a bank on which a read is pending
+``c_urgent_by_age``        ``yws_writeback_chk``  A bank's write is urgent and no full FIFO heads for it
+``c_urgent_by_full``       ``yws_writeback_chk``  A bank's write is urgent because a full FIFO heads for it
+``c_reject_whole_mask``    ``yws_collector_chk``  An accept response rejects every lane of its request
+``c_reject_all_lanes``     ``yws_collector_chk``  An accept response rejects all 32 lanes
+``c_replay_all_lanes``     ``yws_collector_chk``  A 32-lane request completes on its 32nd pass, one lane per pass
+``c_dual_contested_unit``  ``yws_collector_chk``  Dual variant: a unit is allocated while one is free and neither scheduler is at its cap
+``c_dual_held_cap``        ``yws_collector_chk``  Dual variant: a scheduler holds 12 units while a unit is free
+``cg_reset_busy``          ``tb_top``             Reset is asserted while launch, retire, fetch request and response, dispatch, accept, writeback and APB are all busy
+========================== ====================== ===================================================================
+
+The cover points reach signals of the unit outside the checker ports by
+upward references to the unit (for example ``yws_collector.arb_conflict_c1``),
+so the checker port lists stay as they are.
+
+7. Not Yet Run
 ==============
 
-Line and branch coverage, the SymbiYosys proofs and the gate-level run of the
-synthesized netlist are not yet set up, so no coverage or proof figure is
-claimed.
+The SymbiYosys proofs and the gate-level run of the synthesized netlist are
+not yet set up, so no proof figure is claimed.
