@@ -537,7 +537,7 @@ module tb_model;
       yws_kernel kernel;
       status_e   expected[$];
       directed_names(names);
-      check(names.size() == 20, "directed name count");
+      check(names.size() == 21, "directed name count");
       foreach (names[n]) begin
         kernel = kernel_directed(names[n], num_banks);
         check(kernel != null, {"no kernel for ", names[n]});
@@ -547,6 +547,7 @@ module tb_model;
         ));
         case (names[n])
           "div_overflow": expected = '{STATUS_STACK_OVERFLOW};
+          "div_overflow_path": expected = '{STATUS_STACK_OVERFLOW};
           "fault_range": expected = '{STATUS_REG_RANGE};
           "fault_badop": expected = '{STATUS_BAD_OPCODE};
           "fault_at_rpc": expected = '{STATUS_REG_RANGE, STATUS_BAD_OPCODE};
