@@ -127,6 +127,10 @@ mutants-check:
 COV          := $(BUILD)/cov
 COV_CONFIG   := dv/coverage/coverage.vlt
 COV_FLAGS    := --coverage-line --coverage-user $(COV_CONFIG)
+# The point table of the top level is one setup function of some 30,000
+# calls, which takes gcc half an hour at -O1, so setup code is built at -O0
+# and split into smaller functions.
+COV_CFLAGS_TOP := --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COV_UNITS    := $(addprefix $(COV)/unit/,$(addsuffix /result,$(UNITS)))
 COV_TOPS     := $(addprefix $(COV)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 COV_EXCLUDE  := dv/coverage/exclusions.txt
@@ -145,7 +149,11 @@ coverage: $(COV_TOPS) $(COV_UNITS)
 	 cat $(COV)/report.txt; \
 	 exit $$status
 
-$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(COV_CONFIG) $(wildcard dv/unit/%/*.sv)
+# Every unit build depends on every testbench file, because a pattern
+# cannot name the files of its own folder in a plain prerequisite list
+COV_UNIT_SRC := $(wildcard dv/unit/*/*.sv dv/model/*.sv)
+
+$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(COV_CONFIG) $(COV_UNIT_SRC)
 	@mkdir -p $(@D)
 	@rm -f $@ $(@D)/coverage.dat
 	@if $(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< \
@@ -158,7 +166,7 @@ $(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(COV_CONFIG) $(wildc
 
 $(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_CONFIG)
 	@mkdir -p $(COV)/top/$*
-	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(COV_CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
 	  > $(COV)/top/$*/build.log 2>&1 || (tail -40 $(COV)/top/$*/build.log; false)
 

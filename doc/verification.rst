@@ -224,6 +224,69 @@ The cover points reach signals of the unit outside the checker ports by
 upward references to the unit (for example ``yws_collector.arb_conflict_c1``),
 so the checker port lists stay as they are.
 
+6.5 Results
+-----------
+
+The figures below were measured by ``make coverage`` on this revision of the
+RTL, over the nine unit testbenches and the 68 top-level runs of
+``dv/tests/tests.list``. The package, ``yws_lowest_set``, ``yws_regfile``,
+``yws_single`` and ``yws_dual`` carry no point, because they hold only
+declarations, continuous assignments and instances, and are left out of the
+table. Hits and
+points are given after the exclusions of section 6.3.
+
+================== ========= ===== ========= =====
+File                   Lines     %  Branches     %
+================== ========= ===== ========= =====
+yws_reset_sync.sv      1 / 1 100.0     2 / 2 100.0
+yws_ram_1rw.sv         1 / 1 100.0     4 / 4 100.0
+yws_fifo.sv            7 / 7 100.0   10 / 10 100.0
+yws_age_matrix.sv      4 / 4 100.0     2 / 2 100.0
+yws_ibuf.sv          33 / 33 100.0   34 / 34 100.0
+yws_scoreboard.sv    27 / 27 100.0   22 / 22 100.0
+yws_stack.sv         41 / 41 100.0   51 / 52  98.1
+yws_sched.sv         15 / 15 100.0   12 / 12 100.0
+yws_warp_ctrl.sv     54 / 54 100.0   50 / 50 100.0
+yws_oc_alloc.sv      15 / 15 100.0     2 / 2 100.0
+yws_oc_units.sv      29 / 29 100.0   32 / 32 100.0
+yws_oc_bank_arb.sv   17 / 17 100.0      none
+yws_oc_xbar.sv         4 / 4 100.0     2 / 2 100.0
+yws_oc_credit.sv       3 / 3 100.0     6 / 6 100.0
+yws_oc_accept.sv     12 / 12 100.0   16 / 16 100.0
+yws_oc_dispatch.sv   12 / 12 100.0   10 / 10 100.0
+yws_collector.sv     18 / 18 100.0     8 / 8 100.0
+yws_rf_bank.sv          none           2 / 2 100.0
+yws_writeback.sv     11 / 11 100.0   12 / 12 100.0
+yws_csr.sv           32 / 32 100.0   31 / 32  96.9
+yws_top.sv             3 / 3 100.0      none
+Total              339 / 339 100.0 308 / 310  99.4
+================== ========= ===== ========= =====
+
+Two branch points are not hit, and neither can be reached by a legal test.
+
+================= ==== ============================ ==================================================================
+File              Line Point                        Reason
+================= ==== ============================ ==================================================================
+``yws_csr.sv``    296  Fault count saturated        Needs more than four billion faulted warps
+``yws_stack.sv``  424  Path entry alone at depth 0  Needs a branch whose reconvergence PC is the reserved 0xFFFF_FFFF
+================= ==== ============================ ==================================================================
+
+Every cover point is hit except ``cg_reset_busy``, so the target fails. No
+test asserts reset while launch, retire, fetch, dispatch, accept, writeback
+and APB are all busy. ``reset_mid`` resets with loads, stores and
+writebacks in flight, but it does not hold a launch or a retire record
+waiting or an APB transfer open at that moment. A test that does is still
+to be written.
+
+``make coverage JOBS=4`` took 10 min 40 s of wall time on a shared eight-core
+machine, with ``make -j2``. The two top-level coverage builds took about
+4.5 minutes side by side, the nine unit builds about 5.5 minutes and the
+test runs about 30 seconds, so the builds dominate. The top-level builds
+compile their setup code, which holds the table of some 30,000 coverage
+points, at ``-O0`` and split into small functions, because at ``-O1`` that
+one file alone took gcc more than 20 minutes. No test is left out of the
+coverage run.
+
 7. Not Yet Run
 ==============
 
