@@ -28,7 +28,7 @@ VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-ass
 CFLAGS_UNIT  := -CFLAGS -O0
 CFLAGS_TOP   := -CFLAGS -O1
 
-.PHONY: all lint elab test unit top model synth mutants mutants-check clean help
+.PHONY: all lint elab test unit top model synth mutants mutants-check formal clean help
 all: lint test elab
 
 help:
@@ -117,6 +117,16 @@ mutants:
 # Rows recorded as killed must still be killed; the table is not touched
 mutants-check:
 	dv/tools/mutants run --check --jobs $(JOBS)
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+# SymbiYosys proofs at reduced sizes, listed in dv/formal/proofs.list
+FORMAL_JOBS  ?= 2
+
+formal:
+	dv/formal/run $(BUILD)/formal $(FORMAL_JOBS)
 
 # ============================================================================
 # Protocol models, run outside CI

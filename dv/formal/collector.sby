@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DYWS_NUM_WARPS=4 -DYWS_NUM_LANES=4 yws_pkg.sv yws_age_matrix.sv yws_lowest_set.sv yws_oc_alloc.sv yws_oc_units.sv yws_oc_bank_arb.sv yws_oc_xbar.sv yws_oc_credit.sv yws_oc_accept.sv yws_oc_dispatch.sv yws_collector.sv yws_fv_collector.sv --top yws_fv_collector
+prep -top yws_fv_collector
+
+[files]
+../../rtl/yws_pkg.sv
+../../rtl/yws_age_matrix.sv
+../../rtl/yws_lowest_set.sv
+../../rtl/yws_oc_alloc.sv
+../../rtl/yws_oc_units.sv
+../../rtl/yws_oc_bank_arb.sv
+../../rtl/yws_oc_xbar.sv
+../../rtl/yws_oc_credit.sv
+../../rtl/yws_oc_accept.sv
+../../rtl/yws_oc_dispatch.sv
+../../rtl/yws_collector.sv
+yws_fv_collector.sv
