@@ -189,6 +189,100 @@ module yws_stack_chk
   assert property (@(posedge clk) disable iff (!rst_n) decide_pop |-> (cur_depth != '0))
   else $error("yws_stack: pop at depth 0");
 
+  // ==========================================================================
+  // Proof twins
+  // ==========================================================================
+
+  // Same labels as the properties proved on the reduced stack. The shadow
+  // keeps every entry here, where the proof watches one warp and depth.
+  localparam int TWIN_LOCAL_W = (LW > 1) ? $clog2(LW) : 1;
+
+  typedef logic [DEPTH_W-1:0] twin_depth_t;
+
+  logic        [LW-1:0][STACK_DEPTH-1:0]                     twin_written_q;
+  logic        [LW-1:0][STACK_DEPTH-1:0][$bits(yws_stack.ram_wdata)-1:0] twin_entry_q;
+  logic                                                      twin_event_wrote_q;
+  logic                                                      twin_ram_write;
+  logic                                                      twin_below_top;
+  logic                                                      twin_work;
+  logic                                                      twin_pop;
+  logic                                                      twin_overflow;
+  logic        [TWIN_LOCAL_W-1:0]                            twin_local;
+  twin_depth_t                                               twin_write_depth;
+  twin_depth_t                                               twin_op_depth;
+
+  assign twin_local       = yws_stack.op_local;
+  assign twin_ram_write   = yws_stack.ram_enable && yws_stack.ram_write;
+  assign twin_write_depth = twin_depth_t'(yws_stack.ram_index);
+  assign twin_op_depth    = ctx_depth_q[twin_local];
+  assign twin_below_top   = twin_ram_write && ((twin_write_depth + twin_depth_t'(1)) < twin_op_depth);
+  assign twin_work        = yws_stack.state_q inside {yws_stack.ST_PATH, yws_stack.ST_MERGE,
+                                                      yws_stack.ST_POP};
+  assign twin_pop         = yws_stack.state_q == yws_stack.ST_POP;
+  assign twin_overflow    = rs_wc_finish_valid_x &&
+                            (rs_wc_finish_x.status == STATUS_STACK_OVERFLOW);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_written_q <= '0;
+    end else begin
+      for (int w = 0; w < LW; w++) begin
+        if (yws_stack.wc_rs_launch_valid_x && (int'(yws_stack.wc_rs_launch_warp_x) == w)) begin
+          twin_written_q[w] <= '0;
+        end
+      end
+      if (twin_ram_write) begin
+        twin_written_q[twin_local][yws_stack.ram_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (twin_ram_write) begin
+      twin_entry_q[twin_local][yws_stack.ram_index] <= yws_stack.ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_event_wrote_q <= 1'b0;
+    end else if (take_any) begin
+      twin_event_wrote_q <= 1'b0;
+    end else if (twin_ram_write || yws_stack.ctx_write || yws_stack.exited_write) begin
+      twin_event_wrote_q <= 1'b1;
+    end
+  end
+
+  a_fv_stack_depth_max :
+  assert property (@(posedge clk) disable iff (!rst_n) !depth_over)
+  else $error("yws_stack: depth above %0d", STACK_DEPTH);
+
+  a_fv_stack_work_depth_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !twin_work || (int'(yws_stack.work_depth_q) <= STACK_DEPTH))
+  else $error("yws_stack: working depth above %0d", STACK_DEPTH);
+
+  a_fv_stack_write_top :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_below_top)
+  else $error("yws_stack: write below the top entry of warp %0d", twin_local);
+
+  a_fv_stack_pop_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !twin_pop || (twin_written_q[twin_local][yws_stack.work_depth_q[DEPTH_W-2:0]] &&
+                  (yws_stack.entry_top == twin_entry_q[twin_local][yws_stack.work_depth_q[DEPTH_W-2:0]])))
+  else $error("yws_stack: popped entry differs from the one pushed");
+
+  a_fv_stack_pop_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !twin_pop || (yws_stack.work_depth_q < twin_op_depth))
+  else $error("yws_stack: pop of an entry above the depth");
+
+  a_fv_stack_overflow_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !twin_overflow || (!twin_event_wrote_q && !twin_ram_write && !yws_stack.ctx_write &&
+                       !yws_stack.exited_write))
+  else $error("yws_stack: overflow with an entry or context written");
+
 endmodule
 
 bind yws_stack yws_stack_chk #(.NUM_SCHED(NUM_SCHED)) u_chk (.*);
