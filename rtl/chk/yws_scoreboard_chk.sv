@@ -153,6 +153,114 @@ module yws_scoreboard_chk
   assert property (@(posedge clk) disable iff (!rst_n) !dep_orphan_x)
   else $error("dependency mask names a free entry");
 
+  // ==========================================================================
+  // Proof twins
+  // ==========================================================================
+
+  // Same labels as the scoreboard proofs. Lanes still owed per entry and the
+  // register each entry targets are kept from the issue and release ports.
+  typedef struct packed {
+    logic                          dst_valid;
+    reg_t                          dst;
+    logic [NUM_SRC-1:0]            src_valid;
+    logic [NUM_SRC-1:0][REG_W-1:0] src;
+  } twin_fields_t;
+
+  twin_fields_t [LW-1:0][      SLOTS-1:0] twin_fields_q;
+  lane_count_t  [LW-1:0][PWT_ENTRIES-1:0] twin_remaining_q;
+  reg_t         [LW-1:0][PWT_ENTRIES-1:0] twin_reg_q;
+  lane_count_t  [LW-1:0][PWT_ENTRIES-1:0] twin_released;
+  twin_fields_t                           twin_fill;
+  twin_fields_t                           twin_issue;
+  logic                                   twin_hazard;
+  logic                                   twin_entry_wrong;
+  logic                                   twin_lanes_wrong;
+
+  assign twin_fill.dst_valid = yws_scoreboard.ib_sb_fill_uop_r.dst_valid;
+  assign twin_fill.dst       = yws_scoreboard.ib_sb_fill_uop_r.dst;
+  assign twin_fill.src_valid = yws_scoreboard.ib_sb_fill_uop_r.src_valid;
+  assign twin_fill.src       = yws_scoreboard.ib_sb_fill_uop_r.src;
+  assign twin_issue          = twin_fields_q[issue_index_i][sch_sb_issue_slot_i];
+
+  function automatic logic twin_uses(input twin_fields_t fields, input reg_t register);
+    logic hit;
+    hit = fields.dst_valid && (fields.dst == register);
+    for (int k = 0; k < NUM_SRC; k++) begin
+      hit |= fields.src_valid[k] && (fields.src[k] == register);
+    end
+    return hit;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (yws_scoreboard.ib_sb_fill_valid_r) begin
+      twin_fields_q[index_t'(yws_scoreboard.ib_sb_fill_warp_r)][yws_scoreboard.ib_sb_fill_slot_r]
+          <= twin_fill;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < LW; w++) begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        twin_released[w][e] = '0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (wb_sb_release_valid_w[b] && (int'(wb_sb_release_w[b].warp) == w) &&
+              (int'(wb_sb_release_w[b].tag) == e)) begin
+            twin_released[w][e] = twin_released[w][e] + wb_sb_release_w[b].count;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_remaining_q <= '0;
+    end else begin
+      for (int w = 0; w < LW; w++) begin
+        for (int e = 0; e < PWT_ENTRIES; e++) begin
+          if (sch_sb_issue_valid_i && sch_sb_issue_alloc_i && (int'(issue_index_i) == w) &&
+              (int'(sch_sb_issue_tag_i) == e)) begin
+            twin_remaining_q[w][e] <= yws_scoreboard.sch_sb_issue_count_i;
+          end else begin
+            twin_remaining_q[w][e] <= twin_remaining_q[w][e] - twin_released[w][e];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_sb_issue_valid_i && sch_sb_issue_alloc_i) begin
+      twin_reg_q[issue_index_i][sch_sb_issue_tag_i] <= sch_sb_issue_dst_i;
+    end
+  end
+
+  always_comb begin
+    twin_hazard      = 1'b0;
+    twin_entry_wrong = 1'b0;
+    twin_lanes_wrong = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      for (int e = 0; e < PWT_ENTRIES; e++) begin
+        twin_hazard |= sch_sb_issue_valid_i && (int'(issue_index_i) == w) &&
+            (twin_remaining_q[w][e] != '0) && twin_uses(twin_issue, twin_reg_q[w][e]);
+        twin_entry_wrong |= entry_valid_q[w][e] != (twin_remaining_q[w][e] != '0);
+        twin_lanes_wrong |= entry_valid_q[w][e] && (entry_lanes_q[w][e] != twin_remaining_q[w][e]);
+      end
+    end
+  end
+
+  a_fv_sb_issue_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_hazard)
+  else $error("scoreboard: issue from warp %0d against a pending write", sch_sb_issue_warp_i);
+
+  a_fv_sb_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_entry_wrong)
+  else $error("scoreboard: entry valid while no lane is owed, or freed early");
+
+  a_fv_sb_lane_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_lanes_wrong)
+  else $error("scoreboard: entry lane count differs from the lanes owed");
+
 endmodule
 
 bind yws_scoreboard yws_scoreboard_chk #(
