@@ -145,6 +145,138 @@ module yws_writeback_chk
     else $error("bank %0d release count differs from the lane mask", b);
   end
 
+  // ==========================================================================
+  // Proof twins
+  // ==========================================================================
+
+  // Same labels as the write FIFO and writeback proofs. Each FIFO has a
+  // shadow queue of what it accepted, where the proof follows one entry.
+  localparam int TWIN_WAIT_MAX = URGENT_WAIT + NUM_FIFOS;
+  localparam int TWIN_PTR_W = $clog2(WB_FIFO_DEPTH);
+
+  typedef struct packed {
+    warp_t warp;
+    tag_t  tag;
+    mask_t mask;
+  } twin_entry_t;
+
+  logic [NUM_BANKS-1:0] twin_release_count_wrong;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      twin_release_count_wrong[b] = wb_sb_release_valid_w[b] &&
+          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_w[b]));
+    end
+  end
+
+  a_fv_wb_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_release_count_wrong == '0)
+  else $error("yws_writeback: release count differs from the written lanes");
+
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_twin_port
+    for (genvar p = 0; p < NUM_PIPES; p++) begin : g_twin_pipe
+      localparam int F = s * NUM_PIPES + p;
+
+      twin_entry_t [WB_FIFO_DEPTH-1:0] queue_q;
+      logic        [   TWIN_PTR_W-1:0] head_q;
+      logic        [   TWIN_PTR_W-1:0] tail_q;
+      logic        [  TWIN_PTR_W+2:0] held_q;
+      logic        [               4:0] age_q;
+      twin_entry_t                      written;
+      logic                             written_valid;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_q <= '0;
+          tail_q <= '0;
+          held_q <= '0;
+          age_q  <= '0;
+        end else begin
+          if (fifo_push[F]) begin
+            tail_q <= tail_q + 1'b1;
+          end
+          if (fifo_pop[F]) begin
+            head_q <= head_q + 1'b1;
+          end
+          held_q <= held_q + (TWIN_PTR_W + 3)'(fifo_push[F]) - (TWIN_PTR_W + 3)'(fifo_pop[F]);
+          if (fifo_pop[F] || fifo_empty[F]) begin
+            age_q <= '0;
+          end else if (int'(age_q) <= TWIN_WAIT_MAX) begin
+            age_q <= age_q + 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (fifo_push[F]) begin
+          queue_q[tail_q] <= '{
+              warp: pipe_ws_wb_w[s][p].warp,
+              tag: pipe_ws_wb_w[s][p].tag,
+              mask: pipe_ws_wb_w[s][p].mask
+          };
+        end
+      end
+
+      always_comb begin
+        written_valid = 1'b0;
+        written       = '0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (wb_rf_write_valid_w[b] && yws_writeback.bank_winner[b][F]) begin
+            written_valid = 1'b1;
+            written       = '{
+                warp: wb_sb_release_w[b].warp,
+                tag: wb_sb_release_w[b].tag,
+                mask: wb_rf_write_mask_w[b]
+            };
+          end
+        end
+      end
+
+      a_fv_wb_urgent_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(age_q) <= TWIN_WAIT_MAX)
+      else $error("yws_writeback: head of FIFO %0d waited past %0d cycles", F, TWIN_WAIT_MAX);
+
+      a_fv_wb_fifo_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(held_q) == int'(yws_writeback.g_port[s].g_pipe[p].u_fifo.count_q))
+      else $error("yws_writeback: FIFO %0d lost or duplicated an entry", F);
+
+      a_fv_wb_push_room :
+      assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push[F] && fifo_full[F]))
+      else $error("yws_writeback: push into full FIFO %0d", F);
+
+      a_fv_wb_tracked_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !fifo_pop[F] || (written_valid && (written == queue_q[head_q])))
+      else $error("yws_writeback: FIFO %0d wrote an entry out of order", F);
+
+      a_fv_fifo_level :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(yws_writeback.g_port[s].g_pipe[p].u_fifo.count_q) <= WB_FIFO_DEPTH)
+      else $error("yws_writeback: FIFO %0d above its depth", F);
+
+      a_fv_fifo_full_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) !(fifo_full[F] && fifo_empty[F]))
+      else $error("yws_writeback: FIFO %0d full and empty", F);
+
+      a_fv_fifo_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        int'(held_q) == int'(yws_writeback.g_port[s].g_pipe[p].u_fifo.count_q))
+      else $error("yws_writeback: FIFO %0d count differs from pushes less pops", F);
+
+      a_fv_fifo_tracked_held :
+      assert property (@(posedge clk) disable iff (!rst_n) (held_q == '0) == fifo_empty[F])
+      else $error("yws_writeback: FIFO %0d empty flag differs from its occupancy", F);
+
+      a_fv_fifo_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !fifo_pop[F] || ((yws_writeback.fifo_head[F].warp == queue_q[head_q].warp) &&
+                         (yws_writeback.fifo_head[F].tag == queue_q[head_q].tag) &&
+                         (yws_writeback.fifo_head[F].mask == queue_q[head_q].mask)))
+      else $error("yws_writeback: FIFO %0d head out of order", F);
+    end
+  end
+
 endmodule
 
 bind yws_writeback yws_writeback_chk #(
