@@ -173,6 +173,68 @@ module yws_warp_ctrl_chk
     else $error("warp_ctrl: CTA slot %0d retired more warps than finished", c);
   end
 
+  // ==========================================================================
+  // Proof twins
+  // ==========================================================================
+
+  // Same labels as the barrier proof. Warps launched into each open CTA are
+  // counted from the launch and retire ports.
+  logic  [CTA_SLOTS-1:0] twin_open_q;
+  warp_t                 twin_launched_q[CTA_SLOTS];
+  logic  [CTA_SLOTS-1:0] twin_last_retire;
+  logic                  twin_early;
+  logic                  twin_short;
+
+  always_comb begin
+    for (int c = 0; c < CTA_SLOTS; c++) begin
+      twin_last_retire[c] = ws_cta_retire_valid_x && cta_ws_retire_ready_x &&
+                            (int'(ws_cta_retire_x.cta) == c) &&
+                            ((cta_retired_q[c] + 1'b1) == cta_warps_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_open_q <= '0;
+      for (int c = 0; c < CTA_SLOTS; c++) begin
+        twin_launched_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CTA_SLOTS; c++) begin
+        if (launch_fire_x && (int'(cta_ws_launch_x.cta) == c) &&
+            (!twin_open_q[c] || twin_last_retire[c])) begin
+          twin_open_q[c]     <= 1'b1;
+          twin_launched_q[c] <= warp_t'(1);
+        end else if (launch_fire_x && (int'(cta_ws_launch_x.cta) == c)) begin
+          twin_launched_q[c] <= twin_launched_q[c] + 1'b1;
+        end else if (twin_last_retire[c]) begin
+          twin_open_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    twin_early = 1'b0;
+    twin_short = 1'b0;
+    for (int c = 0; c < CTA_SLOTS; c++) begin
+      if (yws_warp_ctrl.cta_release_x[c]) begin
+        twin_short |= !twin_open_q[c] || (twin_launched_q[c] != cta_warps_q[c]);
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          twin_early |= (int'(yws_warp_ctrl.cta_q[w]) == c) && (warp_active_x[w] || warp_drain_x[w]);
+        end
+      end
+    end
+  end
+
+  a_fv_wc_barrier_all_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_early)
+  else $error("warp_ctrl: barrier released with a warp still running or draining");
+
+  a_fv_wc_barrier_all_launched :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_short)
+  else $error("warp_ctrl: barrier released before every warp of the CTA launched");
+
 endmodule
 
 bind yws_warp_ctrl yws_warp_ctrl_chk u_chk (.*);
