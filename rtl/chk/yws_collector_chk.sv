@@ -252,6 +252,268 @@ module yws_collector_chk
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // ==========================================================================
+  // Proof twins
+  // ==========================================================================
+
+  // Same labels as the collector and accept FIFO proofs. The proofs watch
+  // one unit and lane, these cover every unit and lane.
+  localparam int TWIN_STAMP_W = $clog2(NUM_CU) + 1;
+
+  typedef logic [TWIN_STAMP_W-1:0] twin_stamp_t;
+
+  logic        [NUM_CU-1:0] twin_alloc;
+  logic                     twin_alloc_busy;
+  logic                     twin_alloc_many;
+  logic                     twin_port_clash;
+  mask_t       [NUM_CU-1:0] twin_held;
+  mask_t       [NUM_CU-1:0] twin_reject;
+  mask_t       [NUM_CU-1:0] twin_alloc_mask;
+  logic        [NUM_CU-1:0] twin_alloc_ldst;
+  warp_t       [NUM_CU-1:0] twin_alloc_warp;
+  logic        [NUM_CU-1:0] twin_answered;
+  mask_t       [NUM_CU-1:0] twin_taken;
+  logic        [NUM_CU-1:0] twin_ldst_q;
+  mask_t       [NUM_CU-1:0] twin_owed_q;
+  mask_t       [NUM_CU-1:0] twin_done_q;
+  logic        [NUM_CU-1:0] twin_replay_q;
+  mask_t       [NUM_CU-1:0] twin_expect_q;
+  logic        [NUM_CU-1:0] twin_whole_q;
+  twin_stamp_t [NUM_CU-1:0] twin_unit_stamp_q;
+  twin_stamp_t              twin_alloc_stamp_q[NUM_WARPS];
+  twin_stamp_t              twin_free_stamp_q [NUM_WARPS];
+  logic                     twin_order_wrong;
+  logic                     twin_lane_twice;
+  logic                     twin_lane_missed;
+  logic                     twin_free_full;
+  logic                     twin_replay_wrong;
+  logic                     twin_whole_wrong;
+
+  always_comb begin
+    twin_alloc      = '0;
+    twin_alloc_many = 1'b0;
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      twin_alloc_many |= (alloc_unit_x[p] & (alloc_unit_x[p] - 1'b1)) != '0;
+      twin_alloc_many |= (twin_alloc & alloc_unit_x[p]) != '0;
+      twin_alloc |= alloc_unit_x[p];
+    end
+    twin_alloc_busy = |(twin_alloc & unit_valid_x & ~unit_free_x);
+  end
+
+  always_comb begin
+    twin_port_clash = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      twin_port_clash |= oc_wb_read_grant_c1[b] != yws_collector.oc_rf_read_valid_c1[b];
+      twin_port_clash |= wb_oc_urgent_c1[b] && yws_collector.oc_rf_read_valid_c1[b];
+      for (int u = 0; u < NUM_CU; u++) begin
+        for (int k = 0; k < NUM_SRC; k++) begin
+          twin_port_clash |= arb_grant_c1[u][k] && yws_collector.unit_bank_x[u][k][b] &&
+              (!yws_collector.oc_rf_read_valid_c1[b] ||
+               (yws_collector.unit_row_x[u][k] != yws_collector.oc_rf_read_row_c1[b]));
+        end
+      end
+    end
+  end
+
+  // Per-unit records at allocation and answer
+  always_comb begin
+    for (int u = 0; u < NUM_CU; u++) begin
+      twin_held[u]       = yws_collector.unit_payload_x[u].mask;
+      twin_reject[u]     = '0;
+      twin_alloc_mask[u] = '0;
+      twin_alloc_ldst[u] = 1'b0;
+      twin_alloc_warp[u] = '0;
+      for (int p = 0; p < NUM_SCHED; p++) begin
+        if (unit_port_x[u][p]) begin
+          twin_reject[u] = twin_reject[u] | yws_collector.accept_reject_x[p];
+        end
+        if (alloc_unit_x[p][u]) begin
+          twin_alloc_mask[u] = yws_collector.sch_oc_alloc_i[p].mask;
+          twin_alloc_ldst[u] = yws_collector.sch_oc_alloc_i[p].uop.unit == UNIT_LDST;
+          twin_alloc_warp[u] = yws_collector.sch_oc_alloc_i[p].warp;
+        end
+      end
+      twin_answered[u] = yws_collector.unit_release_x[u] || yws_collector.unit_replay_x[u];
+      twin_taken[u]    = twin_answered[u] ? (twin_held[u] & ~twin_reject[u]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_ldst_q   <= '0;
+      twin_owed_q   <= '0;
+      twin_done_q   <= '0;
+      twin_replay_q <= '0;
+    end else begin
+      for (int u = 0; u < NUM_CU; u++) begin
+        if (twin_alloc[u]) begin
+          twin_ldst_q[u] <= twin_alloc_ldst[u];
+          twin_owed_q[u] <= twin_alloc_mask[u];
+          twin_done_q[u] <= '0;
+        end else begin
+          twin_done_q[u] <= twin_done_q[u] | twin_taken[u];
+        end
+        twin_replay_q[u] <= yws_collector.unit_replay_x[u];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < NUM_CU; u++) begin
+      twin_expect_q[u] <= twin_held[u] & twin_reject[u];
+      twin_whole_q[u]  <= twin_reject[u] == twin_held[u];
+    end
+  end
+
+  // Allocation and free stamps per warp
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        twin_alloc_stamp_q[w] <= '0;
+        twin_free_stamp_q[w]  <= '0;
+      end
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        for (int u = 0; u < NUM_CU; u++) begin
+          if (twin_alloc[u] && (int'(twin_alloc_warp[u]) == w)) begin
+            twin_alloc_stamp_q[w] <= twin_alloc_stamp_q[w] + 1'b1;
+          end
+          if (unit_free_x[u] && (int'(unit_warp_x[u]) == w)) begin
+            twin_free_stamp_q[w] <= twin_free_stamp_q[w] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < NUM_CU; u++) begin
+      if (twin_alloc[u]) begin
+        twin_unit_stamp_q[u] <= twin_alloc_stamp_q[twin_alloc_warp[u]];
+      end
+    end
+  end
+
+  always_comb begin
+    twin_order_wrong  = 1'b0;
+    twin_lane_twice   = 1'b0;
+    twin_lane_missed  = 1'b0;
+    twin_free_full    = 1'b0;
+    twin_replay_wrong = 1'b0;
+    twin_whole_wrong  = 1'b0;
+    for (int u = 0; u < NUM_CU; u++) begin
+      twin_order_wrong |= yws_collector.unit_move_x[u] &&
+          (twin_unit_stamp_q[u] != twin_free_stamp_q[unit_warp_x[u]]);
+      if (twin_ldst_q[u] && unit_valid_x[u]) begin
+        twin_lane_twice |= (twin_taken[u] & (twin_done_q[u] | ~twin_owed_q[u])) != '0;
+      end
+      if (twin_ldst_q[u] && unit_free_x[u]) begin
+        twin_free_full |= !yws_collector.unit_release_x[u] || (twin_reject[u] != '0);
+        twin_lane_missed |= (twin_owed_q[u] & ~(twin_done_q[u] | twin_taken[u])) != '0;
+      end
+      if (twin_replay_q[u]) begin
+        twin_replay_wrong |= !unit_valid_x[u] || (twin_held[u] != twin_expect_q[u]);
+        twin_whole_wrong |= twin_whole_q[u] && !unit_valid_x[u];
+      end
+    end
+  end
+
+  a_fv_oc_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_alloc_busy && !twin_alloc_many)
+  else $error("collector: unit allocated while held, or twice in a cycle");
+
+  a_fv_oc_bank_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_port_clash)
+  else $error("collector: second access on a bank port");
+
+  a_fv_oc_warp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_order_wrong)
+  else $error("collector: dispatch out of order within a warp");
+
+  a_fv_oc_lane_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_lane_twice)
+  else $error("collector: LDST lane accepted twice or never requested");
+
+  a_fv_oc_free_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_free_full)
+  else $error("collector: LDST unit freed with lanes left");
+
+  a_fv_oc_lane_all :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_lane_missed)
+  else $error("collector: LDST unit freed before every lane was accepted");
+
+  a_fv_oc_replay_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_replay_wrong)
+  else $error("collector: replay mask differs from the rejected lanes");
+
+  a_fv_oc_whole_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_whole_wrong)
+  else $error("collector: whole-mask reject lost the unit");
+
+  // Accept FIFO, per port
+  for (genvar p = 0; p < NUM_SCHED; p++) begin : g_twin_accept
+    logic [NUM_CU-1:0]                         outstanding_q;
+    logic [NUM_CU-1:0][NUM_CU-1:0]             queue_q;
+    logic [FIFO_COUNT_W-2:0]                   head_q;
+    logic [FIFO_COUNT_W-2:0]                   tail_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        if (move_pipe_x[p][UNIT_LDST]) begin
+          tail_q <= tail_q + 1'b1;
+        end
+        if (|accept_unit_x[p]) begin
+          head_q <= head_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (move_pipe_x[p][UNIT_LDST]) begin
+        queue_q[tail_q] <= move_unit_x[p];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= (outstanding_q & ~accept_unit_x[p]) |
+                         (move_pipe_x[p][UNIT_LDST] ? move_unit_x[p] : '0);
+      end
+    end
+
+    a_fv_accept_level :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(accept_count_x[p]) <= NUM_CU)
+    else $error("collector: accept FIFO %0d above its depth", p);
+
+    a_fv_accept_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(accept_count_x[p]) == $countones(outstanding_q))
+    else $error("collector: accept FIFO %0d lost or duplicated a request", p);
+
+    a_fv_accept_push_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !move_pipe_x[p][UNIT_LDST] || (int'(accept_count_x[p]) < NUM_CU) || (|accept_unit_x[p]))
+    else $error("collector: push into full accept FIFO %0d", p);
+
+    a_fv_accept_one_unit :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept_unit_x[p]))
+    else $error("collector: accept FIFO %0d answered two units", p);
+
+    a_fv_accept_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) (accept_unit_x[p] & ~outstanding_q) == '0)
+    else $error("collector: accept FIFO %0d answered a unit with no request", p);
+
+    a_fv_accept_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(|accept_unit_x[p]) || (accept_unit_x[p] == queue_q[head_q]))
+    else $error("collector: accept FIFO %0d answered out of order", p);
+  end
+
 endmodule
 
 bind yws_collector yws_collector_chk #(
