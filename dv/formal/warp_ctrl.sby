@@ -1,12 +1,11 @@
 [options]
-mode bmc
-depth 16
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
-read_slang -DYWS_NUM_WARPS=4 -DYWS_NUM_LANES=4 yws_pkg.sv yws_warp_ctrl.sv yws_fv_warp_ctrl.sv --top yws_fv_warp_ctrl
+read_slang -DYWS_NUM_WARPS=2 -DYWS_NUM_LANES=4 yws_pkg.sv yws_warp_ctrl.sv yws_fv_warp_ctrl.sv --top yws_fv_warp_ctrl
 prep -top yws_fv_warp_ctrl
 
 [files]

@@ -285,6 +285,38 @@ module yws_fv_collector
   end
 
   // ==========================================================================
+  // Read wait
+  // ==========================================================================
+
+  // Cycles a pending read waits while its bank is not urgent. Urgent cycles
+  // are left out because the writeback bounds them.
+  localparam int READ_BOUND = (NUM_CU - 1) * NUM_SRC + NUM_SRC - 1;
+
+  logic [NUM_CU-1:0][NUM_SRC-1:0][3:0] read_wait_q;
+  logic                                read_late;
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < NUM_CU; u++) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        if (!rst_n || alloc_unit[u] || !dut.unit_pending_c1[u][k] || dut.arb_grant_c1[u][k]) begin
+          read_wait_q[u][k] <= '0;
+        end else if (((dut.unit_bank_x[u][k] & wb_oc_urgent_c1) == '0) && (read_wait_q[u][k] != '1)) begin
+          read_wait_q[u][k] <= read_wait_q[u][k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_late = 1'b0;
+    for (int u = 0; u < NUM_CU; u++) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        read_late |= int'(read_wait_q[u][k]) > READ_BOUND;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -293,6 +325,7 @@ module yws_fv_collector
       a_fv_oc_alloc_once : assert (!alloc_busy && !alloc_many);
       a_fv_oc_bank_port : assert (!port_clash);
       a_fv_oc_warp_order : assert (!order_wrong);
+      a_fv_oc_read_bound : assert (!read_late);
       if (watch_ldst_q && unit_valid[watch_unit]) begin
         a_fv_oc_lane_once : assert (!(lane_taken && (lane_done_q || !lane_owed_q)));
       end

@@ -430,6 +430,42 @@ module yws_collector_chk
   assert property (@(posedge clk) disable iff (!rst_n) !twin_order_wrong)
   else $error("collector: dispatch out of order within a warp");
 
+  // Cycles a pending read waits while its bank is not urgent
+  localparam int TWIN_READ_BOUND = (NUM_CU - 1) * NUM_SRC + NUM_SRC - 1;
+
+  logic [NUM_CU-1:0][NUM_SRC-1:0][$clog2(TWIN_READ_BOUND + 2)-1:0] twin_read_wait_q;
+  logic                                                          twin_read_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_read_wait_q <= '0;
+    end else begin
+      for (int u = 0; u < NUM_CU; u++) begin
+        for (int k = 0; k < NUM_SRC; k++) begin
+          if (twin_alloc[u] || !unit_pending_c1[u][k] || arb_grant_c1[u][k]) begin
+            twin_read_wait_q[u][k] <= '0;
+          end else if (((yws_collector.unit_bank_x[u][k] & wb_oc_urgent_c1) == '0) &&
+                       (int'(twin_read_wait_q[u][k]) <= TWIN_READ_BOUND)) begin
+            twin_read_wait_q[u][k] <= twin_read_wait_q[u][k] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    twin_read_late = 1'b0;
+    for (int u = 0; u < NUM_CU; u++) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        twin_read_late |= int'(twin_read_wait_q[u][k]) > TWIN_READ_BOUND;
+      end
+    end
+  end
+
+  a_fv_oc_read_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_read_late)
+  else $error("collector: read pending past %0d cycles without an urgent write", TWIN_READ_BOUND);
+
   a_fv_oc_lane_once :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_lane_twice)
   else $error("collector: LDST lane accepted twice or never requested");
