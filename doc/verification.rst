@@ -112,9 +112,100 @@ Two Murphi models check the LDST replay protocol and the scoreboard pipeline
 (``make model``, outside CI). They are described in
 ``doc/protocol_models.rst``.
 
-6. Not Yet Run
+6. Formal Proofs
+================
+
+The proofs run under SymbiYosys (``make formal``) on each unit built at a
+reduced size, with ``YWS_NUM_LANES`` set to 4 and ``YWS_NUM_WARPS`` set to 2.
+Each harness in ``dv/formal`` drives the unit's ports with constrained free
+inputs and states its properties as immediate assertions. Every property
+also exists as a concurrent assertion with the same label in the unit's bound
+checker, where it runs at full size in every unit and top-level test. An
+unbounded proof uses ``abc pdr``. A bounded proof uses ``smtbmc`` and holds
+only up to its stated depth in cycles from reset. A failed, undecided or
+timed-out proof fails the run, and each proof counts once in the CI total.
+The runner allows 540 s per proof and runs two proofs at a time.
+
+The stack proof replaces the RAM wrapper with a model that keeps one
+symbolic word and returns free data for every other address, so the stack
+logic is proved for any contents of the words it does not watch. The FIFO,
+accept and collector proofs follow one freely chosen entry, unit or lane.
+The harness inputs are constrained to the rules that the units' checkers
+assert on their inputs, for example one stack event per warp, barrier
+arrivals and warp ends from ACTIVE warps only, and reject masks inside the
+request mask.
+
+The proofs, their sizes and the results of the last run are listed below.
+Times are wall-clock seconds on a shared machine.
+
+====================== ========================================== ================ ===== ====== =======
+Proof                  Size                                       Engine           Depth Result Time, s
+====================== ========================================== ================ ===== ====== =======
+``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   160
+``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   3
+``oc_accept``          4 collector units                          abc pdr          none  PASS   6
+``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   3
+``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   52
+``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   111
+``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   10
+``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   143
+====================== ========================================== ================ ===== ====== =======
+
+The whole run took 314 s of wall-clock time with two proofs at a time.
+
+The properties are listed below by label.
+
+================================= ====================== ==============================================================
+Label                             Proof                  Property
+================================= ====================== ==============================================================
+``a_fv_stack_depth_max``          ``stack``              Every warp's depth stays within 0 to 16
+``a_fv_stack_work_depth_max``     ``stack``              The engine's working depth stays within 0 to 16
+``a_fv_stack_write_top``          ``stack``              No write lands below the top entry of the warp
+``a_fv_stack_pop_pushed``         ``stack``              A popped entry was written since launch and equals the entry last written at that depth
+``a_fv_stack_pop_live``           ``stack``              A pop reads an entry below the warp's depth
+``a_fv_stack_overflow_clean``     ``stack``              An overflow fault writes no entry and changes no context in its event
+``a_fv_fifo_count``               ``fifo``               Pushes equal pops plus occupancy
+``a_fv_fifo_level``               ``fifo``               Occupancy never exceeds the depth
+``a_fv_fifo_full_empty``          ``fifo``               Full and empty are never both asserted
+``a_fv_fifo_tracked_held``        ``fifo``               A tracked entry stays in the FIFO until popped
+``a_fv_fifo_order``               ``fifo``               Entries leave in push order with their data
+``a_fv_accept_count``             ``oc_accept``          Requests in equal answers out plus occupancy
+``a_fv_accept_level``             ``oc_accept``          Occupancy never exceeds the unit count
+``a_fv_accept_full_empty``        ``oc_accept``          Full and empty are never both asserted
+``a_fv_accept_push_room``         ``oc_accept``          No request is pushed into a full FIFO
+``a_fv_accept_one_unit``          ``oc_accept``          An answer names at most one unit
+``a_fv_accept_outstanding``       ``oc_accept``          An answer names a unit with a request outstanding
+``a_fv_accept_order``             ``oc_accept``          Answers follow request order
+``a_fv_sb_release_once``          ``scoreboard_release`` An entry is valid exactly while lanes are still owed, so it is freed once, after its last lane
+``a_fv_sb_lane_count``            ``scoreboard_release`` The stored lane count equals the lanes still owed
+``a_fv_sb_issue_clear``           ``scoreboard_issue``   No issue while a source or the destination matches a pending entry of the warp
+``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head is written within 11 cycles
+``a_fv_wb_fifo_count``            ``writeback``          Accepted writebacks equal bank writes plus occupancy
+``a_fv_wb_push_room``             ``writeback``          No writeback is pushed into a full FIFO
+``a_fv_wb_release_count``         ``writeback``          The release count equals the lanes written
+``a_fv_wb_tracked_write``         ``writeback``          A tracked writeback is written once, in order, with its warp, tag and mask
+``a_fv_wc_barrier_all_arrived``   ``warp_ctrl``          A barrier releases with no warp of the CTA still ACTIVE or DRAIN
+``a_fv_wc_barrier_all_launched``  ``warp_ctrl``          A barrier releases only after every warp of the CTA has launched
+``a_fv_oc_alloc_once``            ``collector``          A unit is allocated only when free, and once per cycle
+``a_fv_oc_bank_port``             ``collector``          One read per bank and cycle, none on a bank with an urgent write
+``a_fv_oc_warp_order``            ``collector``          A unit dispatches only when it is the oldest unit of its warp
+``a_fv_oc_read_bound``            ``collector``          A pending read is granted within 5 cycles in which its bank is not urgent
+``a_fv_oc_lane_once``             ``collector``          Each LDST lane is accepted once and only if requested
+``a_fv_oc_lane_all``              ``collector``          An LDST unit frees only after every lane has been accepted
+``a_fv_oc_free_empty``            ``collector``          An LDST unit frees only on an empty reject mask
+``a_fv_oc_replay_mask``           ``collector``          After a replay the mask is the held mask less the accepted lanes
+``a_fv_oc_whole_reject``          ``collector``          A whole-mask reject keeps the unit with its mask
+================================= ====================== ==============================================================
+
+In the checkers the write FIFO and accept labels are checked on every FIFO
+of the writeback and on the accept FIFO of every dispatch port. The read
+wait bound at full size is ``(NUM_CU - 1) * 3 + 2`` cycles.
+
+7. Not Yet Run
 ==============
 
-Line and branch coverage, the SymbiYosys proofs and the gate-level run of the
-synthesized netlist are not yet set up, so no coverage or proof figure is
-claimed.
+Line and branch coverage and the gate-level run of the synthesized netlist
+are not yet set up, so no coverage figure is claimed. The read wait bound
+leaves out cycles in which the bank holds an urgent write. How many such
+cycles a read can meet is not proved, because writeback pipes that keep
+refilling FIFOs aimed at one bank keep that bank urgent.
