@@ -197,10 +197,18 @@ module yws_stack_chk
   // keeps every entry here, where the proof watches one warp and depth.
   localparam int TWIN_LOCAL_W = (LW > 1) ? $clog2(LW) : 1;
 
+  // Engine state codes as numbers, because Verilator 5.052 cannot resolve
+  // an enum item through an upward reference when the unit is instanced twice
+  localparam int TWIN_ST_PATH = 2;
+  localparam int TWIN_ST_POP = 4;
+
+  // Stack entry as stored, PC, reconvergence PC and mask
+  localparam int TWIN_ENTRY_W = 2 * PC_W + NUM_LANES;
+
   typedef logic [DEPTH_W-1:0] twin_depth_t;
 
   logic        [LW-1:0][STACK_DEPTH-1:0]                     twin_written_q;
-  logic        [LW-1:0][STACK_DEPTH-1:0][$bits(yws_stack.ram_wdata)-1:0] twin_entry_q;
+  logic        [LW-1:0][STACK_DEPTH-1:0][TWIN_ENTRY_W-1:0] twin_entry_q;
   logic                                                      twin_event_wrote_q;
   logic                                                      twin_ram_write;
   logic                                                      twin_below_top;
@@ -216,9 +224,9 @@ module yws_stack_chk
   assign twin_write_depth = twin_depth_t'(yws_stack.ram_index);
   assign twin_op_depth    = ctx_depth_q[twin_local];
   assign twin_below_top   = twin_ram_write && ((twin_write_depth + twin_depth_t'(1)) < twin_op_depth);
-  assign twin_work        = yws_stack.state_q inside {yws_stack.ST_PATH, yws_stack.ST_MERGE,
-                                                      yws_stack.ST_POP};
-  assign twin_pop         = yws_stack.state_q == yws_stack.ST_POP;
+  assign twin_work        = (int'(yws_stack.state_q) >= TWIN_ST_PATH) &&
+                            (int'(yws_stack.state_q) <= TWIN_ST_POP);
+  assign twin_pop         = int'(yws_stack.state_q) == TWIN_ST_POP;
   assign twin_overflow    = rs_wc_finish_valid_x &&
                             (rs_wc_finish_x.status == STATUS_STACK_OVERFLOW);
 
