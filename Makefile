@@ -28,7 +28,7 @@ VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-ass
 CFLAGS_UNIT  := -CFLAGS -O0
 CFLAGS_TOP   := -CFLAGS -O1
 
-.PHONY: all lint elab test unit top model synth mutants mutants-check clean help
+.PHONY: all lint elab test unit top model synth mutants mutants-check formal clean help
 all: lint test elab
 
 help:
@@ -169,6 +169,16 @@ $(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB
 	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(COV_CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
 	  > $(COV)/top/$*/build.log 2>&1 || (tail -40 $(COV)/top/$*/build.log; false)
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+# SymbiYosys proofs at reduced sizes, listed in dv/formal/proofs.list
+FORMAL_JOBS  ?= 2
+
+formal:
+	dv/formal/run $(BUILD)/formal $(FORMAL_JOBS)
 
 # ============================================================================
 # Protocol models, run outside CI
