@@ -21,6 +21,15 @@ export VERILOG_FILES      = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl
 export VERILOG_DEFINES   += -D YWS_ASAP7
 export SDC_FILE           = $(YWS_ROOT)/syn/constraints.sdc
 
+# Reduced build for layout, set by syn/pnr.sh. The variant parameters stay
+# as the top sets them.
+ifneq ($(YWS_NUM_WARPS),)
+  export VERILOG_DEFINES += -D YWS_NUM_WARPS=$(YWS_NUM_WARPS)
+endif
+ifneq ($(YWS_NUM_LANES),)
+  export VERILOG_DEFINES += -D YWS_NUM_LANES=$(YWS_NUM_LANES)
+endif
+
 # ============================================================================
 # Synthesis
 # ============================================================================
@@ -54,3 +63,15 @@ export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Layout, reduced build only
+# ============================================================================
+
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.55
+
+# The synchronized reset is buffered by placement, so its recovery, removal
+# and output paths are timed from clock tree synthesis on
+export PRE_CTS_TCL        = $(YWS_ROOT)/syn/reset_timed.tcl

@@ -38,7 +38,8 @@ set_load         4.0                                [all_outputs]
 # yws_reset_sync, so no path from the port is timed.
 set_false_path -from [get_ports rst_n]
 
-# The synchronized reset is one unbuffered net to every flop until the reset
-# tree is built, so its recovery, removal and output paths are left out here.
-# Remove this exception once the reset is buffered after placement.
+# The synchronized reset is one unbuffered net to every flop until placement
+# buffers it, so its recovery, removal and output paths are left out of
+# synthesis timing and placement. The layout flow removes this exception
+# before clock tree synthesis (reset_timed.tcl), so they are timed from there.
 set_false_path -from [get_cells -hierarchical *u_reset_sync*]
