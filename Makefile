@@ -107,6 +107,27 @@ synth:
 	syn/synth.sh dual
 
 # ============================================================================
+# Layout and gate-level runs at reduced size, run outside CI
+# ============================================================================
+
+# Layout size, shared by the layout and the gate-level runs
+PNR_WARPS    ?= 4
+PNR_LANES    ?= 2
+PNR_VARIANTS ?= single
+PNR_SIZE     := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
+
+.PHONY: pnr gls
+pnr:
+	@for variant in $(PNR_VARIANTS); do \
+	  $(PNR_SIZE) NUM_CORES=3 syn/pnr.sh $$variant || exit 1; \
+	done
+
+gls:
+	@for variant in $(PNR_VARIANTS); do \
+	  $(PNR_SIZE) dv/gls/run.sh $$variant || exit 1; \
+	done
+
+# ============================================================================
 # Mutation tests
 # ============================================================================
 

@@ -1,0 +1,154 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr.sh : reduced-size ASAP7 layout of one variant and its report
+# ============================================================================
+set -euo pipefail
+
+variant=${1:-}
+if [[ $variant != single && $variant != dual ]]; then
+  echo "usage: syn/pnr.sh single|dual [report]" >&2
+  exit 2
+fi
+mode=${2:-run}
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+warps=${YWS_NUM_WARPS:?set YWS_NUM_WARPS to the layout size}
+lanes=${YWS_NUM_LANES:?set YWS_NUM_LANES to the layout size}
+work=${PNR_WORK:-$root/build/pnr/$variant}
+export TMPDIR=/tmp
+
+fail() {
+  echo "pnr $variant: $*" >&2
+  exit 1
+}
+
+# ============================================================================
+# Tools
+# ============================================================================
+
+for tool in make yosys openroad python3; do
+  command -v "$tool" > /dev/null || fail "missing tool $tool"
+done
+[[ -f $flow_home/Makefile ]] || fail "no flow in $flow_home"
+
+flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+      FLOW_VARIANT="$variant" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}"
+      YWS_NUM_WARPS="$warps" YWS_NUM_LANES="$lanes")
+
+results=$work/results/asap7/yws/$variant
+reports=$work/reports/asap7/yws/$variant
+logs=$work/logs/asap7/yws/$variant
+
+# ============================================================================
+# Flow
+# ============================================================================
+
+if [[ $mode == run ]]; then
+  mkdir -p "$work"
+  echo "pnr $variant: $warps warps, $lanes lanes, log in $work/flow.log"
+  start=$SECONDS
+  if ! "${flow[@]}" > "$work/flow.log" 2>&1; then
+    tail -40 "$work/flow.log"
+    fail "flow failed, see $work/flow.log"
+  fi
+  echo "$((SECONDS - start))" > "$work/wall_seconds"
+fi
+
+# ============================================================================
+# Final timing and checks
+# ============================================================================
+
+for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef" \
+            "$results/1_2_yosys.v" "$reports/synth_stat.txt" "$logs/5_2_route.log" \
+            "$work/wall_seconds"; do
+  [[ -s $file ]] || fail "missing $file"
+done
+
+wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+[[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries from the flow"
+
+sta_tcl=$work/final_sta.tcl
+sta_log=$work/final_sta.log
+paths=$work/final_paths.rpt
+cat > "$sta_tcl" << EOF
+define_corners WC BC
+foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
+foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+set_propagated_clock [all_clocks]
+report_units
+
+puts "== area"
+report_design_area
+
+# Filler, tap and decap cells are left out of the count
+set cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [\$inst getMaster]
+  if { [string match "FILLER*" [\$master getName]] || [string match "TAPCELL*" [\$master getName]]
+       || [string match "DECAP*" [\$master getName]] } {
+    continue
+  }
+  incr cells
+  if { [\$master isBlock] } { incr macros }
+}
+puts "== cells"
+puts "cells \$cells"
+puts "macros \$macros"
+
+# A signal net with two or more connections and no wire is unrouted
+puts "== routing"
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [\$net isSpecial] || [\$net getSigType] in {POWER GROUND} } { continue }
+  set terms [expr { [llength [\$net getITerms]] + [llength [\$net getBTerms]] }]
+  if { \$terms >= 2 && [\$net getWire] eq "NULL" } {
+    incr unrouted
+    if { \$unrouted <= 10 } { puts "unrouted net [\$net getName]" }
+  }
+}
+puts "unrouted \$unrouted"
+
+puts "== ports"
+foreach port [get_ports *] {
+  puts "port [get_full_name \$port] [get_property \$port direction]"
+}
+
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    puts "== \$delay \$corner"
+    report_checks -path_delay \$delay -scenes \$corner -format slack_only
+  }
+}
+puts "== tns"
+report_tns -max
+report_tns -min
+
+puts "== setup WC paths"
+report_checks -path_delay max -scenes WC -format end -group_path_count 10
+puts "== hold BC paths"
+report_checks -path_delay min -scenes BC -format end -group_path_count 10
+report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout} > $paths
+report_checks -path_delay min -scenes BC -group_path_count 5 >> $paths
+puts "== end"
+EOF
+
+openroad -no_splash -no_init -exit "$sta_tcl" > "$sta_log" 2>&1 || fail "final timing failed, see $sta_log"
+if grep -E "^\[ERROR|^Error" "$sta_log"; then
+  fail "errors in $sta_log"
+fi
+
+# ============================================================================
+# Report
+# ============================================================================
+
+python3 "$root/syn/pnr_report.py" \
+  --variant "$variant" --warps "$warps" --lanes "$lanes" \
+  --sta "$sta_log" --sdc "$results/6_final.sdc" --synth-stat "$reports/synth_stat.txt" \
+  --route-log "$logs/5_2_route.log" --logs "$logs" --wall "$work/wall_seconds" \
+  --paths "$paths"

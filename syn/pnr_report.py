@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : read the layout reports and judge the run
+# ============================================================================
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def sections(text):
+    """Split the timing log at its '== name' lines."""
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif name is not None:
+            found[name].append(line)
+    return found
+
+
+def need(found, name):
+    if name not in found:
+        raise ReportError(f"missing section '{name}'")
+    return found[name]
+
+
+def parse_number(text, what):
+    try:
+        return float(text)
+    except ValueError as error:
+        raise ReportError(f"cannot parse {what}: '{text}'") from error
+
+
+# ============================================================================
+# Timing log
+# ============================================================================
+
+
+def read_sta(path):
+    text = Path(path).read_text()
+    found = sections(text)
+    if "end" not in found:
+        raise ReportError(f"{path} stops before its last section")
+    if not re.search(r"^ time 1ps$", text, re.M):
+        raise ReportError(f"{path} does not time in picoseconds")
+    result = {}
+
+    area_lines = [line for line in need(found, "area") if line.strip()]
+    match = re.fullmatch(r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.", area_lines[0]) \
+        if len(area_lines) == 1 else None
+    if not match:
+        raise ReportError(f"cannot parse the area section: {area_lines}")
+    result["area"] = float(match.group(1))
+    result["utilization"] = float(match.group(2))
+
+    for line in need(found, "cells"):
+        match = re.fullmatch(r"(cells|macros) (\d+)", line)
+        if not match:
+            raise ReportError(f"cannot parse cell line '{line}'")
+        result[match.group(1)] = int(match.group(2))
+    if "cells" not in result or "macros" not in result:
+        raise ReportError("cell or macro count missing")
+
+    unrouted_names = []
+    for line in need(found, "routing"):
+        if line.startswith("unrouted net "):
+            unrouted_names.append(line.split(" ", 2)[2])
+            continue
+        match = re.fullmatch(r"unrouted (\d+)", line)
+        if not match:
+            raise ReportError(f"cannot parse routing line '{line}'")
+        result["unrouted"] = int(match.group(1))
+    if "unrouted" not in result:
+        raise ReportError("unrouted net count missing")
+    result["unrouted_names"] = unrouted_names
+
+    ports = {}
+    for line in need(found, "ports"):
+        match = re.fullmatch(r"port (\S+) (input|output|bidirect|power|ground)", line)
+        if not match:
+            raise ReportError(f"cannot parse port line '{line}'")
+        if match.group(2) == "bidirect":
+            raise ReportError(f"bidirectional port {match.group(1)} has no delay rule")
+        if match.group(2) in ("input", "output"):
+            ports[match.group(1)] = match.group(2)
+    if not ports:
+        raise ReportError("no ports listed")
+    result["ports"] = ports
+
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            # One row per path group under a header, the worst is kept
+            values = []
+            for line in need(found, f"{delay} {corner}"):
+                if not line.strip() or re.fullmatch(r"Group\s+Slack|-+", line.strip()):
+                    continue
+                match = re.fullmatch(r"(\S+)\s+(-?[\d.]+)", line.strip())
+                if not match:
+                    raise ReportError(f"cannot parse {delay} {corner} slack line '{line}'")
+                values.append(float(match.group(2)))
+            if not values:
+                raise ReportError(f"no {delay} slack at {corner}")
+            result[f"slack_{delay}_{corner}"] = min(values)
+
+    for line in need(found, "tns"):
+        match = re.fullmatch(r"tns (max|min) (-?[\d.]+)", line.strip())
+        if not match:
+            raise ReportError(f"cannot parse tns line '{line}'")
+        result[f"tns_{match.group(1)}"] = float(match.group(2))
+    if "tns_max" not in result or "tns_min" not in result:
+        raise ReportError("tns missing")
+
+    result["setup_paths"] = need(found, "setup WC paths")
+    result["hold_paths"] = need(found, "hold BC paths")
+    return result
+
+
+# ============================================================================
+# Port delays in the final constraints
+# ============================================================================
+
+
+def read_port_delays(path, ports):
+    """Ports that carry a minimum and a maximum delay, by command."""
+    text = Path(path).read_text().replace("\\\n", " ")
+    seen = {"set_input_delay": {"min": set(), "max": set()},
+            "set_output_delay": {"min": set(), "max": set()}}
+    for line in text.splitlines():
+        words = line.split()
+        if not words or words[0] not in seen:
+            continue
+        names = set()
+        for group in re.findall(r"get_ports \{([^}]*)\}", line):
+            names.update(group.split())
+        for group in re.findall(r"get_ports (\S+?)\]", line):
+            if not group.startswith("{"):
+                names.add(group)
+        if not names:
+            raise ReportError(f"cannot parse constraint line '{line}'")
+        unknown = names - set(ports)
+        if unknown:
+            raise ReportError(f"constraint names unknown ports {sorted(unknown)[:5]}")
+        flags = [flag for flag in ("min", "max") if f"-{flag}" in words]
+        for flag in flags or ("min", "max"):
+            seen[words[0]][flag] |= names
+    missing = []
+    for name, direction in ports.items():
+        if name == "clk":
+            continue
+        command = "set_input_delay" if direction == "input" else "set_output_delay"
+        for flag in ("min", "max"):
+            if name not in seen[command][flag]:
+                missing.append(f"{name} -{flag}")
+    return missing
+
+
+# ============================================================================
+# Synthesis, routing and run time
+# ============================================================================
+
+
+def read_synth_cells(path, top):
+    value = None
+    for line in Path(path).read_text().splitlines():
+        words = line.split()
+        if len(words) >= 2 and words[-1] == top and words[0].isdigit():
+            value = int(words[0])
+    if value is None:
+        raise ReportError(f"no cell count for {top} in {path}")
+    return value
+
+
+def read_drc(path):
+    counts = re.findall(r"Number of violations = (\d+)", Path(path).read_text())
+    if not counts:
+        raise ReportError(f"no violation count in {path}")
+    return int(counts[-1])
+
+
+def read_run_time(logs):
+    total = 0.0
+    stages = 0
+    for log in sorted(Path(logs).glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.", line)
+            if not match:
+                raise ReportError(f"cannot parse run time line '{line}' in {log}")
+            hours = int(match.group(1) or 0)
+            total += hours * 3600 + int(match.group(2)) * 60 + float(match.group(3))
+            stages += 1
+    if stages == 0:
+        raise ReportError(f"no run times in {logs}")
+    return total, stages
+
+
+# ============================================================================
+# Report
+# ============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    for name in ("variant", "warps", "lanes", "sta", "sdc", "synth-stat", "route-log", "logs",
+                 "wall", "paths"):
+        parser.add_argument(f"--{name}", required=True)
+    args = parser.parse_args()
+
+    for path in (args.sta, args.sdc, args.synth_stat, args.route_log, args.wall, args.paths):
+        if not Path(path).is_file() or Path(path).stat().st_size == 0:
+            raise ReportError(f"missing report {path}")
+
+    top = f"yws_{args.variant}"
+    sta = read_sta(args.sta)
+    missing_delays = read_port_delays(args.sdc, sta["ports"])
+    synth_cells = read_synth_cells(args.synth_stat, top)
+    drc = read_drc(args.route_log)
+    stage_seconds, stages = read_run_time(args.logs)
+    wall = parse_number(Path(args.wall).read_text().strip(), "wall time")
+
+    rows = [
+        ("Size", f"{args.warps} warps, {args.lanes} lanes"),
+        ("Cells after synthesis", f"{synth_cells}"),
+        ("Cells after layout", f"{sta['cells']} ({sta['macros']} macros)"),
+        ("Area (um2)", f"{sta['area']:.0f}"),
+        ("Utilization (%)", f"{sta['utilization']:.1f}"),
+        ("Worst setup slack WC (ps)", f"{sta['slack_max_WC']:.1f}"),
+        ("Worst setup slack BC (ps)", f"{sta['slack_max_BC']:.1f}"),
+        ("Worst hold slack WC (ps)", f"{sta['slack_min_WC']:.1f}"),
+        ("Worst hold slack BC (ps)", f"{sta['slack_min_BC']:.1f}"),
+        ("Total negative setup slack (ps)", f"{sta['tns_max']:.1f}"),
+        ("Total negative hold slack (ps)", f"{sta['tns_min']:.1f}"),
+        ("Router DRC violations", f"{drc}"),
+        ("Unrouted nets", f"{sta['unrouted']}"),
+        ("Ports without min or max delay", f"{len(missing_delays)}"),
+        ("Run time, stages (min)", f"{stage_seconds / 60:.1f} over {stages} steps"),
+        ("Run time, wall (min)", f"{wall / 60:.1f}"),
+    ]
+    print(f"== {top} layout at 2,200 ps")
+    for label, value in rows:
+        print(f"{label:34} {value}")
+    print("== worst setup endpoints, WC")
+    print("\n".join(line for line in sta["setup_paths"] if line.strip()))
+    print("== worst hold endpoints, BC")
+    print("\n".join(line for line in sta["hold_paths"] if line.strip()))
+    print(f"full worst paths in {args.paths}")
+
+    problems = []
+    if sta["unrouted"]:
+        problems.append(f"{sta['unrouted']} unrouted nets")
+    if drc:
+        problems.append(f"{drc} router DRC violations")
+    if sta["slack_max_WC"] < 0:
+        problems.append(f"setup slack {sta['slack_max_WC']} ps at WC")
+    if sta["slack_min_BC"] < 0:
+        problems.append(f"hold slack {sta['slack_min_BC']} ps at BC")
+    if missing_delays:
+        problems.append(f"ports without min or max delay: {missing_delays[:5]}")
+    if problems:
+        print("FAIL " + "; ".join(problems))
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as error:
+        print(f"pnr_report: {error}", file=sys.stderr)
+        sys.exit(1)
