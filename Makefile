@@ -110,16 +110,19 @@ synth:
 # Layout and gate-level runs at reduced size, run outside CI
 # ============================================================================
 
-# Layout size, shared by the layout and the gate-level runs
+# Layout size, shared by the layout and the gate-level runs. Four warps and
+# two lanes is the smallest size that keeps every unit and runs the smoke
+# test, about 60,000 cells in the single variant.
 PNR_WARPS    ?= 4
 PNR_LANES    ?= 2
 PNR_VARIANTS ?= single
+PNR_CORES    ?= 3
 PNR_SIZE     := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
 
 .PHONY: pnr gls
 pnr:
 	@for variant in $(PNR_VARIANTS); do \
-	  $(PNR_SIZE) NUM_CORES=3 syn/pnr.sh $$variant || exit 1; \
+	  $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant || exit 1; \
 	done
 
 gls:
