@@ -72,6 +72,11 @@ export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.55
 
+# Placement buffers macro pins from on top of macros that stand at the core
+# edge, so the nearest free row can be about 30 um away. The legalizer's
+# default search stops short of that.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
+
 # The synchronized reset is buffered by placement, so its recovery, removal
 # and output paths are timed from clock tree synthesis on
 export PRE_CTS_TCL        = $(YWS_ROOT)/syn/reset_timed.tcl
