@@ -65,6 +65,12 @@ for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef
   [[ -s $file ]] || fail "missing $file"
 done
 
+# Recovery and removal are timed after placement, so the final constraints
+# must not carry the synchronizer exception any more
+if grep -q "u_reset_sync" "$results/6_final.sdc"; then
+  fail "the reset synchronizer exception is still in $results/6_final.sdc"
+fi
+
 wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 [[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries from the flow"
