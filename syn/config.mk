@@ -53,7 +53,6 @@ export TMPDIR             = /tmp
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
 
 # ============================================================================
 # Corners
@@ -68,9 +67,16 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Layout, reduced build only
 # ============================================================================
 
-export CORE_UTILIZATION   = 40
+export CORE_UTILIZATION   = 35
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.55
+
+# Macros packed halo to halo leave no row near the pins in the middle of a
+# group, where clock tree and repair buffers then cannot be legalized. The
+# wide placement halo spaces the macros, and the narrow blockage opens the
+# space between them to standard cells.
+export MACRO_PLACE_HALO    = 8 6
+export MACRO_BLOCKAGE_HALO = 2
 
 # Placement buffers macro pins from on top of macros that stand at the core
 # edge, so the nearest free row can be about 30 um away. The legalizer's
