@@ -44,7 +44,9 @@ logs=$work/logs/asap7/yws/$variant
 # Flow
 # ============================================================================
 
+# The flow does not track its configuration, so every run starts afresh
 if [[ $mode == run ]]; then
+  rm -rf "$work"
   mkdir -p "$work"
   echo "pnr $variant: $warps warps, $lanes lanes, log in $work/flow.log"
   start=$SECONDS
