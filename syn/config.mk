@@ -21,6 +21,15 @@ export VERILOG_FILES      = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl
 export VERILOG_DEFINES   += -D YWS_ASAP7
 export SDC_FILE           = $(YWS_ROOT)/syn/constraints.sdc
 
+# Reduced build for layout, set by syn/pnr.sh. The variant parameters stay
+# as the top sets them.
+ifneq ($(YWS_NUM_WARPS),)
+  export VERILOG_DEFINES += -D YWS_NUM_WARPS=$(YWS_NUM_WARPS)
+endif
+ifneq ($(YWS_NUM_LANES),)
+  export VERILOG_DEFINES += -D YWS_NUM_LANES=$(YWS_NUM_LANES)
+endif
+
 # ============================================================================
 # Synthesis
 # ============================================================================
@@ -44,7 +53,6 @@ export TMPDIR             = /tmp
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
 
 # ============================================================================
 # Corners
@@ -54,3 +62,27 @@ export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Layout, reduced build only
+# ============================================================================
+
+export CORE_UTILIZATION   = 35
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.55
+
+# Macros packed halo to halo leave no row near the pins in the middle of a
+# group, where clock tree and repair buffers then cannot be legalized. The
+# wide placement halo spaces the macros, and the narrow blockage opens the
+# space between them to standard cells.
+export MACRO_PLACE_HALO    = 8 6
+export MACRO_BLOCKAGE_HALO = 2
+
+# Placement buffers macro pins from on top of macros that stand at the core
+# edge, so the nearest free row can be about 30 um away. The legalizer's
+# default search stops short of that.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
+
+# The synchronized reset is buffered by placement, so its recovery, removal
+# and output paths are timed from clock tree synthesis on
+export PRE_CTS_TCL        = $(YWS_ROOT)/syn/reset_timed.tcl
