@@ -154,8 +154,9 @@ module yws_writeback
       assign fifo_push[F] = wb_accept;
       assign fifo_drop[F] = wb_accept && !entry_valid;
 
-      // Ready is low while the unit is held in reset
-      assign ws_pipe_wb_ready_w[s][p] = rst_n && !fifo_full[F];
+      // A full FIFO whose head writes the RAM this cycle pops it at the same
+      // edge, so it takes a new writeback as well. Ready is low in reset.
+      assign ws_pipe_wb_ready_w[s][p] = rst_n && (!fifo_full[F] || inflight_q[F]);
 
       yws_fifo #(
           .WIDTH(ENTRY_W),

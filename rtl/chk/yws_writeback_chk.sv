@@ -67,7 +67,7 @@ module yws_writeback_chk
     end
 
     a_fifo_push_not_full :
-    assert property (@(posedge clk) disable iff (!rst_n) fifo_push[f] |-> !fifo_full[f])
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_push[f] |-> !fifo_full[f] || fifo_pop[f])
     else $error("write FIFO %0d pushed while full", f);
 
     a_fifo_pop_not_empty :
@@ -278,10 +278,10 @@ module yws_writeback_chk
       twin_entry_t [WB_FIFO_DEPTH-1:0] queue_q;
       logic        [   TWIN_PTR_W-1:0] head_q;
       logic        [   TWIN_PTR_W-1:0] tail_q;
-      logic        [  TWIN_PTR_W+2:0] held_q;
-      logic        [               4:0] age_q;
-      twin_entry_t                      written;
-      logic                             written_valid;
+      logic        [   TWIN_PTR_W+2:0] held_q;
+      logic        [              4:0] age_q;
+      twin_entry_t                     written;
+      logic                            written_valid;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -321,7 +321,7 @@ module yws_writeback_chk
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (wb_rf_write_valid_w[b] && yws_writeback.bank_winner[b][F]) begin
             written_valid = 1'b1;
-            written       = '{
+            written = '{
                 warp: wb_sb_release_w[b].warp,
                 tag: wb_sb_release_w[b].tag,
                 mask: wb_rf_write_mask_w[b]
@@ -340,7 +340,7 @@ module yws_writeback_chk
       else $error("yws_writeback: FIFO %0d lost or duplicated an entry", F);
 
       a_fv_wb_push_room :
-      assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push[F] && fifo_full[F]))
+      assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push[F] && fifo_full[F] && !fifo_pop[F]))
       else $error("yws_writeback: push into full FIFO %0d", F);
 
       a_fv_wb_tracked_write :
