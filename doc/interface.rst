@@ -91,8 +91,11 @@ Field         Bits  Meaning
 ============= ===== ==========================================================
 
 ``ws_cta_launch_ready_x`` depends only on the state of the slot named by
-``cta_ws_launch_x.warp`` and is high when that slot is free. A launch that names
-a busy slot therefore waits until the slot's retire record has been taken. The
+``cta_ws_launch_x.warp`` and is high when that slot is free and no launch of it
+is still being applied. A launch that names a busy slot therefore waits until
+the slot's retire record has been taken. A launch taken in cycle ``t`` is
+applied in cycle ``t + 1``, and the warp's first fetch request comes no earlier
+than cycle ``t + 2``. The
 allocation ``reg_base + ceil(reg_count / NUM_BANKS)`` must not exceed
 ``BANK_ROWS``, and the allocations of resident warps must not overlap. The block
 does not check either rule.
@@ -137,9 +140,18 @@ warp outstanding. A response is accepted in the cycle it is offered.
 
 Fetch runs ahead sequentially along the PC. A taken branch, a divergence or a
 reconvergence pop redirects the warp, and every response still in flight for it
-is then discarded when it arrives. A response that meets a redirect of its warp
-in the same cycle is discarded. The fetch unit never sees a cancellation and
-must answer every request.
+is then discarded when it arrives. A response is registered at the port and
+fills its slot one cycle later, so a response that arrives in the cycle of a
+redirect of its warp, or in the cycle before, is discarded. The fetch unit
+never sees a cancellation and must answer every request.
+
+Each warp has two instruction slots. A slot is reserved when its request is
+taken and freed when its instruction issues. When an issue frees a slot in
+cycle ``t``, the instruction fetched into that slot issues no earlier than
+cycle ``t + L + 5``, where ``L`` is the fetch latency from the request handshake
+to the response. A warp alone therefore sustains at most two instructions every
+``L + 5`` cycles, and its two buffered instructions issue on consecutive cycles
+when they are independent.
 
 2.4 Dispatch (per port)
 -----------------------
@@ -278,9 +290,13 @@ placed there.
 4.1 Issue and dependencies
 --------------------------
 
-Each scheduler issues at most one instruction per cycle. It chooses the warp it
-issued last if that warp is ready, and otherwise the ready warp launched
-earliest. Each warp has six pending-write entries. An instruction with a
+Each scheduler issues at most one instruction per cycle. The warp is chosen
+one cycle ahead, from the state registered at the end of the previous cycle: the
+warp issued last, counting the one issuing in that cycle, if it is predicted
+ready, and otherwise the predicted-ready warp launched earliest. The chosen
+warp's next instruction issues only if it is ready in the issue cycle itself, so
+a cycle can stay empty while other warps are ready, and no rule below depends on
+the choice. Each warp has six pending-write entries. An instruction with a
 destination takes an entry at issue, and the entry is released when every lane
 of the instruction has been written to the register file. An instruction is not
 issued while any entry of its warp names one of its valid sources (RAW) or its
@@ -385,14 +401,15 @@ Lane groups of one load            Disjoint lanes, written in any order.
 Fill, issue and release            A fill sees an entry allocated in the same cycle and not an entry released in that cycle.
 Fetch response and redirect        A response meeting a redirect of its warp is discarded.
 Launch into a busy slot            The launch waits (ready low) until the slot is free.
-Two schedulers, one free unit      The unit goes to the scheduler holding fewer units, and on a tie the offer alternates from one tied cycle to the next. A scheduler never holds more than 12 of 16 units.
-Several warps ready                The last-issued warp first, then the warp launched earliest.
+Two schedulers, one free unit      The unit goes to the scheduler holding fewer units. A scheduler never holds more than 12 of 16 units. A unit freed in one cycle is offered from the next.
+Several warps ready                Chosen one cycle ahead: the last-issued warp first, then the warp launched earliest.
 Several warps to retire            The lowest warp number first.
 Several collector units ready      The unit allocated earliest.
 ================================== ===================================================================
 
 A write FIFO of four entries sits behind every writeback input, so writeback
-ready drops only when that FIFO is full.
+ready drops only when that FIFO is full and its head is not written to the
+register file in that cycle.
 
 6. Register Placement
 =====================
@@ -436,15 +453,16 @@ The protocol error kinds are 0 for a writeback to a free entry, 1 for an accept
 with no request outstanding and 2 for a credit overflow. When both sources
 report in one cycle the count rises by two and the collector's kind is kept.
 ``FAULT_CLEAR`` clears ``FAULT_COUNT``, ``FAULT_INFO``, ``FAULT_PC`` and
-``PERR_INFO``. An event reaches the counters two cycles after it happens, and
-``COUNT_CLEAR`` drops the events counted in its own cycle. An address that is
+``PERR_INFO``. An event reaches the counters, and a protocol error reaches
+``PERR_INFO``, two cycles after it happens, and ``COUNT_CLEAR`` drops the events
+counted in its own cycle. An address that is
 not a multiple of four is unmapped.
 
 The mean collection latency is ``COLLECT_SUM / COLLECT_COUNT``. It is counted
 from the cycle a collector unit is allocated to the cycle in which its last
 operand is latched, for instructions with at least one register source. The
-bank-free minimum is 2 cycles, one for the bank arbiter and RAM address and one
-for the RAM data through the crossbar.
+bank-free minimum is 3 cycles, one for the bank arbiter, one for the RAM access
+from the registered address and one for the RAM data through the crossbar.
 
 8. Reset
 ========
@@ -484,7 +502,7 @@ Target                                    Value
 ========================================= ===========================================
 Single variant, instructions per cycle    at least 0.85
 Dual variant, instructions per cycle      at least 1.6
-Mean collection latency                   at most 1.5 cycles above the bank-free minimum (3.5 cycles)
+Mean collection latency                   at most 1.5 cycles above the bank-free minimum (4.5 cycles)
 ========================================= ===========================================
 
 10. Test Micro-ops

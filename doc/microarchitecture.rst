@@ -39,32 +39,62 @@ stage is one cycle, and signal names carry the stage as a suffix.
 ====== ============================== =====================================================
 Stage  Unit                           Work
 ====== ============================== =====================================================
-F      instruction buffer             the fetch arbiter picks a warp with a free slot and sends ``{warp, pc, tag}``
-R      instruction buffer, scoreboard the response is written to its reserved slot, the dependency mask and the slot fault are computed
-I      scheduler                      the greedy or oldest ready warp issues, a collector unit and a pending-write entry are allocated, the slot is freed
-C1     collector                      bank arbitration, RAM address and enable
-C2     register file, collector       RAM data through the crossbar into the collector unit
+F      instruction buffer             the fetch arbiter picks a warp with room from registered state and loads the request register
+R0     instruction buffer             the fetch response is registered at the port
+R      instruction buffer, scoreboard the registered response fills its slot, the dependency mask and the slot fault are computed
+S      scheduler                      the greedy or oldest warp is selected from registered state into a one-hot register
+I      scheduler                      the selected warp's head issues if it is ready now, a collector unit and a pending-write entry are allocated, the slot is freed
+C1     collector, writeback           bank arbitration of reads and the bank write choice, both registered
+C2     register file                  RAM access from the registered address, RAM write, FIFO pop and scoreboard release
+C3     collector                      RAM data through the crossbar into the collector unit
 D      collector                      the oldest ready unit of each port moves into the port output register
-W      writeback                      bank write and scoreboard release
 ====== ============================== =====================================================
 
-Selection and issue take one cycle (stage I). Every effect of an issue is
-registered at the end of that cycle, so the ready logic sees the issued warp's
-next slot, its new dependency bits and its control-pending bit in the next
-cycle, and one warp can issue on consecutive cycles without forwarding.
+Selection and issue take two cycles. Stage S works only from registered state
+and predicts which warps can issue in the next cycle. Stage I checks the
+selected warp's head against the same registered state in its own cycle, with
+the single-cycle ready rule of section 4, and issues it only if it is ready
+now. A selection whose head is not ready is dropped without any effect, so the
+prediction affects throughput only and never correctness.
+
+For the warp in stage I, stage S judges the slot behind its head as if the head
+issues now. That slot must be valid and free of faults, its PC must differ from
+the current reconvergence PC, the head must not be a BRA, EXIT or BAR, its
+dependency mask must be clear, and it must not read or write the head's
+destination when the head allocates an entry. Two free entries are needed when
+both write, and its resource must still be there after the head takes its own.
+A warp with independent code therefore issues on consecutive cycles. For every
+other warp stage S uses the ready rule with the collector's unit hint, which
+also counts a unit expected to free in this cycle (a ready ALU or SFU unit
+whose pipe has a credit, or an LDST unit whose registered accept is empty).
+
+The greedy warp seen by stage S is the warp issuing in stage I when there is
+one, and otherwise the warp issued last. The issue effects are registered at
+the end of stage I, so the next stage I sees the new dependency bits, the new
+control-pending bit and the next slot.
 
 3. Front End
 ============
 
 Each warp has two slots in first-in order. The fetch arbiter sends one request
 per cycle for a warp whose valid slots and outstanding requests number fewer
-than two, in round-robin order over the running warps. The tag returned with the
-response holds an epoch bit, the reserved slot and the local warp. A redirect
-or a launch clears both slots, loads the fetch PC and toggles the epoch, so a
-response with the old epoch only lowers the in-flight count.
+than two, in round-robin order over the running warps, and it reads registered
+state only. The tag returned with the response holds an epoch bit, the reserved
+slot and the local warp. A redirect or a launch clears both slots, loads the
+fetch PC and toggles the epoch, so a response with the old epoch only lowers
+the in-flight count. The arbiter does not mask a warp restarted in the same
+cycle. Such a request carries the old epoch and is dropped on return, while the
+restart takes the fetch PC, the epoch and the slots and the request still
+counts in flight.
 
-At fill the CTRL micro-op fields that the block ignores are cleared, and the
-slot fault is computed (undefined CTRL opcode first, then a register at or
+A slot is reserved when its request is taken and freed when its instruction
+issues. When an issue frees a slot in cycle t, the instruction fetched into it
+issues no earlier than cycle t + L + 5, where L is the fetch latency, so a warp
+alone sustains at most two instructions every L + 5 cycles.
+
+The response is registered at the port (R0) before any use. At fill the CTRL
+micro-op fields that the block ignores are cleared, and the slot fault is
+computed (undefined CTRL opcode first, then a register at or
 above the warp's count). The scoreboard compares the filled micro-op against
 the warp's pending-write entries in the same cycle. An entry allocated by a
 same-cycle issue of the warp is included and an entry released in that cycle is
@@ -84,8 +114,10 @@ reconvergence PC, its dependency mask is empty, a pending-write entry is free if
 it needs one, and the resource of its kind is available. ALU, SFU, LDST and
 conditional BRA instructions need a collector unit. An unconditional BRA and
 EXIT need the stack's event register. BAR needs the warp to hold no collector
-unit. The warp issued last wins if it is ready, and otherwise the age matrix
-picks the ready warp launched earliest.
+unit. This is the rule that stage I checks. Collector-unit availability comes
+from registered collector state only, so a unit freed in one cycle is offered
+from the next. Stage S picks the greedy warp if it is predicted ready, and
+otherwise the age matrix picks the predicted-ready warp launched earliest.
 
 The stack unit handles one event at a time per scheduler, with a resolved
 branch first, then an EXIT or jump from issue, then reconvergence pops in
@@ -94,47 +126,67 @@ control-pending bit, so no event waits in a queue. A divergent branch reads the
 top entry when a merge is possible and then writes up to two entries. A pop
 reads the top entry and repeats while the new mask is empty.
 
-Warp control keeps each warp in FREE, ACTIVE, BARRIER, DRAIN or REPORT. The
-barrier check is registered, so a released warp issues two cycles after the
-last arrival. One warp per cycle leaves DRAIN, which keeps every CTA count to a
-single increment per cycle, and the retire record is registered.
+Warp control keeps each warp in FREE, ACTIVE, BARRIER, DRAIN or REPORT. A
+launch record is registered when it is taken and applied one cycle later, and a
+launch that names a slot with a registered launch pending is not taken. A warp
+leaves ACTIVE the cycle after its BAR issues. The arrivals are registered on
+entry and counted one cycle later, and the release compares registered counts,
+so a released warp issues again three cycles after the last BAR issues. The
+scheduler also holds a warp that issued BAR, for issue, pop start and head
+fault alike, until warp control shows the warp not active, so the hold does not
+depend on the latency of the arrival path. One warp per cycle leaves DRAIN,
+which keeps every CTA count to a single increment per cycle, and the retire
+record is registered.
 
-In the dual variant the collector offers units to both schedulers each cycle.
-A scheduler holding 12 units is refused. When exactly one unit is free it is
-offered to the scheduler holding fewer, and on a tie the offer alternates from
-one tied cycle to the next. Scheduler 0 takes the lowest free unit and
-scheduler 1 the highest, so two allocations in one cycle never collide.
+In the dual variant the collector offers units to both schedulers each cycle,
+from registered state. A scheduler holding 12 units is refused. When exactly
+one unit is free it is offered to the scheduler holding fewer. A tie cannot
+occur then, because 15 held units never split evenly, and the alternating tie
+rule kept in the RTL is never exercised. Scheduler 0 takes the lowest free unit
+and scheduler 1 the highest, so two allocations in one cycle never collide.
 
 5. Operand Collection and Dispatch
 ==================================
 
 Bank and row of every source are computed when a collector unit is allocated.
 Each cycle every bank grants one pending read, oldest unit first and lowest
-operand within the unit, unless an urgent write holds the bank. The RAM returns
-the row one cycle later, and the crossbar writes it into every operand slot of
-the unit that names that register, so a register named twice is read once. The
-bank-free minimum collection latency is therefore 2 cycles.
+operand within the unit, unless an urgent write holds the bank. The grant and
+the row are registered (C1) and drive the RAM pins in the next cycle (C2). The
+RAM returns the row one cycle later (C3), and the crossbar writes it into every
+operand slot of the unit that names that register, so a register named twice is
+read once. The bank-free minimum collection latency is therefore 3 cycles.
 
 A unit is ready when its operands are present, no older unit holds its warp and
 it is not waiting for an LDST accept. Each port moves its oldest ready unit
 whose pipe has a credit into the port output register. Credits and accept
 responses are registered on entry, so no pipe input reaches the selection or
 the payload multiplexer in the same cycle. ALU and SFU units are freed at that
-move and a BRA unit when it enters the branch resolver, and the freed unit can
-be allocated again in the same cycle. An LDST unit waits for its accept
-response, which arrives in dispatch order and is matched through a FIFO of unit
-numbers per port.
+move and a BRA unit when it enters the branch resolver. A freed unit is offered
+again from the next cycle. An LDST unit waits for its accept response, which
+arrives in dispatch order and is matched through a FIFO of unit numbers per
+port, and it is freed one cycle after the accept handshake.
 
 6. Writeback
 ============
 
-Each writeback input feeds a four-entry FIFO, and the bank and row are computed
-on entry. A FIFO head writes its bank in any cycle in which the bank grants no
-read. It becomes urgent when its FIFO is full or it has waited 8 cycles, and an
-urgent head takes the bank from the reads. Urgency is computed from registered
-state, so the arbiter's read grant can feed the write selection in the same
-cycle without a loop. The scoreboard release is issued in the cycle of the RAM
-write.
+Each writeback input feeds a four-entry FIFO. The entry keeps the raw
+destination, and the row and lane count are formed from the registered entry.
+A writeback naming a free pending-write entry is taken, marked and later
+dropped without a write or a release. A FIFO candidate writes its bank in any
+cycle in which the bank grants no read. It becomes urgent when its FIFO is full
+with nothing in flight or it has waited 8 cycles, and an urgent candidate takes
+the bank from the reads. Urgency is computed from registered state, so the
+arbiter's read grant can feed the write selection in the same cycle without a
+loop.
+
+The bank write is chosen in C1 and registered. In C2 the RAM is written from
+the FIFO head, which stays in place until then, so the 1,024-bit data is not
+copied, and the FIFO head is popped and the scoreboard entry released in the
+same cycle. While a head is in flight the entry behind it competes, so one FIFO
+can write every cycle, and a full FIFO whose head is written in this cycle takes
+a new writeback at the same edge. A dependent instruction issued after the
+release reads the bank no earlier than three cycles later, so it reads the new
+value.
 
 7. Storage
 ==========
