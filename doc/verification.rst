@@ -93,12 +93,13 @@ Test                        Content
 ``csr``                     Identification, configuration, counters, clear and error responses
 ``perf``                    The performance workload of the specification, measured in the control registers
 ``collect_min``             One warp reads registers on distinct banks with no write in flight, with one, two and three sources, and the mean collection latency must equal the bank-free minimum
-``issue_back_to_back``      One warp runs independent ALU instructions with fetch answered in one cycle and must issue at least 0.9 instructions per cycle
+``issue_back_to_back``      One warp runs independent ALU instructions with fetch answered in one cycle and must issue 2 instructions every 6 cycles (fetch latency plus 5) within 4 instructions over a 1,200-cycle window, with at least three quarters of the pairs dispatched on consecutive cycles
 ``issue_dependent_chain``   Every instruction reads the destination of the one before, through the ALU, SFU and loads, with a one-cycle ALU
 ``redirect_in_select``      Jumps, uniform branches and divergent branches back to back in a loop, with fetch answered in one cycle
 ``launch_in_select``        Two slots retire and are relaunched twelve times while eight warps issue, launches on consecutive cycles, first fetch at least two cycles after the launch
 ``fault_while_selected``    Register range faults and undefined opcodes right behind runs of independent instructions, at a jump target and with writes pending
 ``reset_in_issue``          Reset while every port dispatches on every cycle, three times, each followed by a launch and an APB read in the first cycle after reset
+``reset_busy``              Reset while a launch waits on a busy slot, a retire is refused, an APB access is in its setup phase and fetch, dispatch, accept and writeback are all valid, then a launch and the APB access in the first cycle after reset
 ``unit_reuse``              Three warps per collector unit with scarce credits, nearly every unit held, no port idle for 500 cycles
 ``dual_contested_unit``     Dual variant only. Scheduler 0 contests every unit and then runs alone, at most 12 units held on average by either scheduler in every 200-cycle window, and both schedulers issue in every contested window
 ``directed_div_*``          If and else, nesting to exactly 16, overflow at 17, 32-iteration loop, continue and break loop

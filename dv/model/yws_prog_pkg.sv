@@ -1781,6 +1781,26 @@ package yws_prog_pkg;
     return kernel.kernel;
   endfunction
 
+  // A brief warp that finishes early, busy warps of random work with
+  // loads and stores, then the brief warp again into its own slot, so the
+  // last launch waits for the first one's retire
+  function automatic yws_kernel kernel_reset_busy(int busy_warps, int length, int num_banks);
+    yws_directed kernel;
+    yws_builder  busy;
+    yws_builder  brief;
+    kernel = new("reset_busy", num_banks);
+    brief  = kernel.region();
+    brief.store(R_LANE, R_WORK, 32'h70);
+    brief.exit_warp();
+    busy = kernel.region();
+    busy.work(length);
+    busy.exit_warp();
+    kernel.launch(NUM_WARPS - 1, busy_warps / CTA_SIZE, 1, brief);
+    for (int w = 0; w < busy_warps; w++) kernel.launch(w, w / CTA_SIZE, CTA_SIZE, busy);
+    kernel.launch(NUM_WARPS - 1, busy_warps / CTA_SIZE + 1, 1, brief);
+    return kernel.kernel;
+  endfunction
+
   // Random work on many warps, the warps of short_port (none when -1)
   // running short_length instructions and the others length
   function automatic yws_kernel kernel_unit_pressure(string name, int num_warps, int num_sched,

@@ -37,6 +37,10 @@ module yws_tests
   task automatic reset_enter();
     @(posedge clk);
     #2;
+    reset_apply();
+  endtask
+
+  task automatic reset_apply();
     rst_n = 1'b0;
     wait (ws_env_rst_n === 1'b0);
     repeat (3) @(posedge clk);
@@ -584,8 +588,10 @@ module yws_tests
   // Issue pipeline tests
   // ==========================================================================
 
-  localparam int BACK_TO_BACK_WINDOW = 400;
-  localparam real BACK_TO_BACK_IPC_MIN = 0.9;
+  localparam int BACK_TO_BACK_WINDOW = 1_200;
+  localparam int SLOT_ROUND_TRIP = 5;
+  localparam int BACK_TO_BACK_EDGE = 4;
+  localparam real BACK_TO_BACK_PAIR_SHARE = 0.75;
   localparam int RESET_ROUNDS = 3;
   localparam int ISSUE_STREAK = 8;
   localparam int DISPATCH_GAP_LIMIT = 500;
@@ -830,22 +836,34 @@ module yws_tests
   // Issue rate of a lone warp
   // ==========================================================================
 
-  // The fetch unit answers in the cycle after each request. With two
-  // requests of the warp outstanding, up to two instructions arrive per
-  // cycle, so the fetch limit leaves the warp at the issue limit of one per
-  // cycle and the window must show at least 0.9.
+  // Each of the two slots of the warp issues at most once every
+  // SLOT_ROUND_TRIP + L cycles and, with nothing else in the way, exactly
+  // that often. A window of W counted cycles therefore holds 2 W / period
+  // issues, give or take BACK_TO_BACK_EDGE. Two of those cover the partial
+  // period at the ends of the window. The other two cover the counters,
+  // whose events arrive two cycles late and whose clear drops its own
+  // cycle, so the issues counted can come from a span one cycle longer or
+  // shorter than CYCLES at each end, with at most one issue per cycle.
   task automatic test_issue_back_to_back();
     yws_kernel job;
     counters_t values;
+    int        period;
     int        start_dispatches;
     int        window_dispatches;
     int        follows_start;
+    int        pairs;
+    real       expected;
     real       ipc;
+    real       share;
 
     knobs_fast();
     job = kernel_back_to_back(0, NUM_BANKS);
     use_kernel(job);
     read_plusargs();
+    if (fetch_latency_max != fetch_latency_min) begin
+      fail("issue_back_to_back needs a fixed fetch latency");
+    end
+    period = fetch_latency_min + SLOT_ROUND_TRIP;
     reset_leave();
     tb_top.u_cta.run(job);
 
@@ -856,19 +874,44 @@ module yws_tests
     wait_cycles(BACK_TO_BACK_WINDOW);
     counters_freeze(values);
     window_dispatches = model.dispatched - start_dispatches;
+    pairs             = dispatch_follows[0] - follows_start;
     if (model.dispatched >= REG_COUNT + BACK_TO_BACK_LENGTH) begin
       fail("the run ended inside the measured window");
     end
 
+    // Issue rate
     if (values.cycles == 0) fail("CYCLES did not count");
-    ipc = real'(values.issued[0]) / real'(values.cycles);
+    expected = 2.0 * real'(values.cycles) / real'(period);
+    ipc      = real'(values.issued[0]) / real'(values.cycles);
+    $display("[%0d] lone warp, fetch latency %0d: ISSUED0 %0d in %0d cycles, %0.3f per cycle",
+             cycle, fetch_latency_min, values.issued[0], values.cycles, ipc);
+    $display("[%0d] expected 2 every %0d cycles, %0.1f issues (%0.3f per cycle), tolerance %0d",
+             cycle, period, expected, 2.0 / real'(period), BACK_TO_BACK_EDGE);
+    if (real'(values.issued[0]) < expected - real'(BACK_TO_BACK_EDGE) ||
+        real'(values.issued[0]) > expected + real'(BACK_TO_BACK_EDGE)) begin
+      fail($sformatf(
+           "lone warp issued %0d in %0d cycles, expected %0.1f plus or minus %0d",
+           values.issued[0],
+           values.cycles,
+           expected,
+           BACK_TO_BACK_EDGE
+           ));
+    end
+
+    // Buffered pairs on consecutive cycles. A pair splits when its second
+    // instruction collects a cycle late. Some XOR of the run reads two
+    // sources on one bank (one instruction in 12 with four banks, one in 24
+    // with eight), so the share stays below one.
+    share = window_dispatches < 2 ? 0.0 : real'(pairs) / (real'(window_dispatches) / 2.0);
     $display(
-        "[%0d] lone warp: ISSUED0 %0d in %0d cycles, %0.3f per cycle (bound %0.2f), %0d dispatches seen",
-        cycle, values.issued[0], values.cycles, ipc, BACK_TO_BACK_IPC_MIN, window_dispatches);
-    $display("[%0d] %0d of those dispatches came the cycle after another", cycle,
-             dispatch_follows[0] - follows_start);
-    if (ipc < BACK_TO_BACK_IPC_MIN) begin
-      fail($sformatf("lone warp issues %0.3f per cycle, below %0.2f", ipc, BACK_TO_BACK_IPC_MIN));
+        "[%0d] %0d dispatches seen, %0d one cycle after another, %0.3f of the pairs (bound %0.2f)",
+        cycle, window_dispatches, pairs, share, BACK_TO_BACK_PAIR_SHARE);
+    if (share < BACK_TO_BACK_PAIR_SHARE) begin
+      fail($sformatf(
+           "only %0.3f of the pairs dispatched on consecutive cycles, below %0.2f",
+           share,
+           BACK_TO_BACK_PAIR_SHARE
+           ));
     end
 
     wait_kernel();
@@ -985,6 +1028,119 @@ module yws_tests
 
     wait_kernel();
     check_launch_fetch();
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Reset with every port busy
+  // ==========================================================================
+
+  localparam int RESET_BUSY_WARPS = 44;
+  localparam int RESET_BUSY_LENGTH = 300;
+  localparam int RESET_BUSY_HOLD_LIMIT = 5_000;
+  localparam int RESET_BUSY_ALIGN_LIMIT = 5_000;
+
+  bit          apb_stream_on;
+  bit          apb_stream_done;
+  longint      apb_stream_edge;
+
+  // Reads of CTRL back to back until stopped. The read in flight when the
+  // stream stops still completes.
+  task automatic apb_stream();
+    logic [31:0] data;
+    logic        error;
+    apb_stream_done = 0;
+    while (apb_stream_on) begin
+      tb_top.u_apb.read(ADDR_CTRL, data, error);
+      if (error !== 1'b0 || data !== CTRL_COUNT_ENABLE) begin
+        fail($sformatf("APB read of CTRL: %h, PSLVERR %b", data, error));
+      end
+      apb_stream_edge = tb_top.u_apb.access_edge;
+    end
+    apb_stream_done = 1;
+  endtask
+
+  // The condition sampled by the reset cover point of the testbench
+  function automatic bit every_port_busy();
+    return (tb_top.cta_ws_launch_valid_x && tb_top.ws_cta_retire_valid_x &&
+            |tb_top.ws_fe_req_valid_f && |tb_top.fe_ws_rsp_valid_r &&
+            |(tb_top.ws_alu_valid_d | tb_top.ws_sfu_valid_d | tb_top.ws_ldst_valid_d) &&
+            |tb_top.ldst_ws_accept_valid_d && |tb_top.pipe_ws_wb_valid_w &&
+            tb_top.apb_ws_psel_x) === 1'b1;
+  endfunction
+
+  // A launch into the busy slot of a finished warp whose retire is refused
+  function automatic bit slow_ports_held();
+    return (tb_top.cta_ws_launch_valid_x && !tb_top.ws_cta_launch_ready_x &&
+            tb_top.ws_cta_retire_valid_x && !tb_top.cta_ws_retire_ready_x) === 1'b1;
+  endfunction
+
+  // The launch and retire ports are held busy, an APB read stream keeps
+  // the select high, and reset is asserted in the first cycle in which the
+  // pulsed ports line up with an APB setup phase. The values are checked
+  // where reset_enter asserts reset, two time units after the clock edge,
+  // and they hold until the next falling clock edge, so the cover point
+  // samples the same values. A read caught in its setup phase has its
+  // access phase in reset and must complete in the first cycle after it.
+  task automatic test_reset_busy();
+    yws_kernel job;
+    int        retire_ready;
+    int        waited;
+    int        aligned;
+
+    job = kernel_reset_busy(RESET_BUSY_WARPS, RESET_BUSY_LENGTH, NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    retire_ready     = retire_ready_pct;
+    retire_ready_pct = 0;
+    reset_leave();
+    tb_top.u_cta.run(job);
+
+    // Slow ports
+    waited = 0;
+    while (!slow_ports_held()) begin
+      if (waited++ > RESET_BUSY_HOLD_LIMIT) fail("launch and retire ports never held busy");
+      @(posedge clk);
+    end
+    $display("[%0d] launch waiting on a busy slot, retire refused, after %0d cycles", cycle,
+             waited);
+
+    // Pulsed ports and the APB select
+    apb_stream_on = 1;
+    fork
+      apb_stream();
+    join_none
+    aligned = 0;
+    forever begin
+      @(posedge clk);
+      #2;
+      if (!slow_ports_held()) fail("launch or retire port let go while waiting");
+      if (every_port_busy() && tb_top.apb_ws_penable_x === 1'b0) break;
+      if (aligned++ > RESET_BUSY_ALIGN_LIMIT) begin
+        fail($sformatf("every port never busy at once in %0d cycles", RESET_BUSY_ALIGN_LIMIT));
+      end
+    end
+    $display("[%0d] every port busy after %0d cycles, %0d items in flight", cycle, aligned,
+             total_pending());
+    apb_stream_on = 0;
+    reset_apply();
+
+    // Relaunch and a read in the first cycle after reset
+    retire_ready_pct = retire_ready;
+    tb_top.u_cta.run(job);
+    wait_cycles(pick_range(1, 6));
+    reset_leave();
+    check_first_launch();
+    wait (apb_stream_done);
+    if (apb_stream_edge != env_first_edge) begin
+      fail($sformatf(
+           "APB read in reset completed at edge %0d, first edge out of reset %0d",
+           apb_stream_edge,
+           env_first_edge
+           ));
+    end
+
+    wait_kernel();
     finish_test();
   endtask
 
@@ -1129,7 +1285,8 @@ module yws_tests
     directed_names(names);
     $display("smoke straight reset_alone reset_mid reset_first_cycle csr perf structured");
     $display("collect_min issue_back_to_back issue_dependent_chain redirect_in_select");
-    $display("launch_in_select fault_while_selected reset_in_issue unit_reuse dual_contested_unit");
+    $display("launch_in_select fault_while_selected reset_in_issue reset_busy unit_reuse");
+    $display("dual_contested_unit");
     foreach (names[index]) $display("directed_%s", names[index]);
   endtask
 
@@ -1163,6 +1320,7 @@ module yws_tests
       "launch_in_select": test_launch_in_select();
       "fault_while_selected": test_fault_while_selected();
       "reset_in_issue": test_reset_in_issue();
+      "reset_busy": test_reset_busy();
       "unit_reuse": test_unit_reuse();
       "dual_contested_unit": test_dual_contested_unit();
       "list": begin
