@@ -67,7 +67,11 @@ The eligible lines of each unit are shuffled by GNU ``shuf`` with a random
 source made from a fixed seed, so every draw can be repeated. The 30 rows are
 spread over the units roughly by size and split evenly between control and
 data logic. The collector files were drawn second, after they stopped
-changing. A later draw only adds rows.
+changing. A later draw only adds rows. The split of selection and issue
+removed the lines of M06 (warp control), M10 (instruction buffer) and M26
+(dispatch), so those rows left the table, and draw 3 adds one row for each in
+the same unit and of the same kind. Rows whose lines only moved keep their
+identity with the new line number.
 
 ======= ======================== ===========================================
 Draw    Seed                     Units (control, data)
@@ -76,6 +80,8 @@ Draw    Seed                     Units (control, data)
                                  sched (1, 1), csr (1, 1), scoreboard (1, 1),
                                  writeback (1, 1), fifo (0, 1)
 2       ``yws-mutants-draw-2``   collector files and age matrix (5, 5)
+3       ``yws-mutants-draw-3``   warp_ctrl (1, 0), ibuf (1, 0),
+                                 collector files and age matrix (0, 1)
 ======= ======================== ===========================================
 
 3. Mutants
@@ -148,25 +154,16 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M05
      - rtl/yws_warp_ctrl.sv
-     - 354
+     - 403
      - ``if (end_hit_x[w]) begin``
      - ``if (1'b1) begin``
      - enable_to_one
      - control
      - warp_ctrl
      - killed
-   * - M06
-     - rtl/yws_warp_ctrl.sv
-     - 486
-     - ``found           = found || log_pending_q[w];``
-     - ``found           = found && log_pending_q[w];``
-     - or_to_and
-     - control
-     - warp_ctrl
-     - killed
    * - M07
      - rtl/yws_warp_ctrl.sv
-     - 279
+     - 328
      - ``arrival_count = arrival_count + 1'b1;``
      - ``arrival_count = arrival_count + 1'b0;``
      - one_to_zero
@@ -175,7 +172,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M08
      - rtl/yws_warp_ctrl.sv
-     - 268
+     - 317
      - ``assign retire_inc = retire_fire_x && int'(retire_q.cta) == c;``
      - ``assign retire_inc = retire_fire_x || int'(retire_q.cta) == c;``
      - and_to_or
@@ -184,25 +181,16 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M09
      - rtl/yws_ibuf.sv
-     - 123
+     - 155
      - ``fill_hit_r[w] = rsp_hit_r[w] && (rsp_tag_r.epoch == epoch_q[w]) && !restart_hit_x[w];``
      - ``fill_hit_r[w] = rsp_hit_r[w] || (rsp_tag_r.epoch == epoch_q[w]) && !restart_hit_x[w];``
      - and_to_or
      - control
      - ibuf
      - killed
-   * - M10
-     - rtl/yws_ibuf.sv
-     - 220
-     - ``pick_onehot_f[w] = 1'b1;``
-     - ``pick_onehot_f[w] = 1'b0;``
-     - one_to_zero
-     - control
-     - ibuf
-     - killed
    * - M11
      - rtl/yws_ibuf.sv
-     - 310
+     - 355
      - ``fetch_pc_d   = launch_hit_x[w] ? wc_ib_launch_pc_x : rs_ib_redirect_pc_x;``
      - ``fetch_pc_d   = launch_hit_x[w] ? rs_ib_redirect_pc_x : wc_ib_launch_pc_x;``
      - swap_arms
@@ -211,7 +199,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M12
      - rtl/yws_sched.sv
-     - 212
+     - 213
      - ``issue_warp_i        = issue_warp_i | warp_t'(w);``
      - ``issue_warp_i        = issue_warp_i & warp_t'(w);``
      - bitor_to_and
@@ -220,7 +208,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M13
      - rtl/yws_sched.sv
-     - 153
+     - 181
      - ``(head_needs_event_i[w] && rs_sch_event_ready_i) ||``
      - ``(head_needs_event_i[w] || rs_sch_event_ready_i) ||``
      - and_to_or
@@ -229,7 +217,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M14
      - rtl/yws_csr.sv
-     - 184
+     - 190
      - ``assign count_clear = ctrl_write && apb_ws_pwdata_x[CTRL_COUNT_CLEAR];``
      - ``assign count_clear = ctrl_write || apb_ws_pwdata_x[CTRL_COUNT_CLEAR];``
      - and_to_or
@@ -238,7 +226,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M15
      - rtl/yws_csr.sv
-     - 179
+     - 185
      - ``assign ws_apb_prdata_x = (apb_access && !apb_ws_pwrite_x) ? reg_read_data : '0;``
      - ``assign ws_apb_prdata_x = (apb_access && !apb_ws_pwrite_x) ? '0 : reg_read_data;``
      - swap_arms
@@ -247,7 +235,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M16
      - rtl/yws_scoreboard.sv
-     - 216
+     - 218
      - ``assign entry_en = alloc_en | release_hit_w[w][e];``
      - ``assign entry_en = alloc_en & release_hit_w[w][e];``
      - bitor_to_and
@@ -256,7 +244,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M17
      - rtl/yws_scoreboard.sv
-     - 164
+     - 166
      - ``assign other_flags_r          = flags_q[fill_index_r][!ib_sb_fill_slot_r];``
      - ``assign other_flags_r          = flags_q[fill_index_r][ib_sb_fill_slot_r];``
      - drop_not
@@ -265,7 +253,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M18
      - rtl/yws_writeback.sv
-     - 209
+     - 265
      - ``assign urgent_target = bank_head_target[b] & head_urgent;``
      - ``assign urgent_target = bank_head_target[b] | head_urgent;``
      - bitand_to_or
@@ -274,7 +262,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M19
      - rtl/yws_writeback.sv
-     - 214
+     - 270
      - ``assign candidate_above = candidate & priority_q;``
      - ``assign candidate_above = candidate | priority_q;``
      - bitand_to_or
@@ -283,7 +271,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M20
      - rtl/yws_fifo.sv
-     - 73
+     - 80
      - ``read_ptr_q <= read_ptr_q + 1'b1;``
      - ``read_ptr_q <= read_ptr_q + 2;``
      - plus1_to_2
@@ -292,7 +280,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M21
      - rtl/yws_oc_units.sv
-     - 253
+     - 258
      - ``if (alloc_en) begin``
      - ``if (1'b1) begin``
      - enable_to_one
@@ -301,7 +289,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M22
      - rtl/yws_oc_units.sv
-     - 231
+     - 233
      - ``requested_q <= alloc_en ? '0 : requested_q | arb_grant_c1[u];``
      - ``requested_q <= alloc_en ? '0 : requested_q & arb_grant_c1[u];``
      - bitor_to_and
@@ -310,7 +298,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M23
      - rtl/yws_oc_accept.sv
-     - 109
+     - 111
      - ``count_q <= push_valid_x ? count_q + COUNT_ONE : count_q - COUNT_ONE;``
      - ``count_q <= push_valid_x ? count_q - COUNT_ONE : count_q + COUNT_ONE;``
      - swap_arms
@@ -319,7 +307,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M24
      - rtl/yws_oc_units.sv
-     - 239
+     - 241
      - ``present_q <= alloc_en ? '0 : present_d;``
      - ``present_q <= alloc_en ? present_d : '0;``
      - swap_arms
@@ -328,25 +316,16 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M25
      - rtl/yws_oc_dispatch.sv
-     - 55
+     - 59
      - ``candidate_x[u] = port_unit_x[u] & unit_ready_x[u] & (|(unit_kind_x[u] & target_ok_x));``
      - ``candidate_x[u] = port_unit_x[u] | unit_ready_x[u] & (|(unit_kind_x[u] & target_ok_x));``
      - bitand_to_or
      - control
      - collector
      - killed
-   * - M26
-     - rtl/yws_oc_dispatch.sv
-     - 73
-     - ``move_kind_x    = move_kind_x | unit_kind_x[u];``
-     - ``move_kind_x    = move_kind_x & unit_kind_x[u];``
-     - bitor_to_and
-     - data
-     - collector
-     - killed
    * - M27
      - rtl/yws_oc_units.sv
-     - 303
+     - 308
      - ``assign unit_ready_x[u] = valid_q & (state_q == CU_READY) & ~|older_warp_q[u];``
      - ``assign unit_ready_x[u] = valid_q & (state_q != CU_READY) & ~|older_warp_q[u];``
      - eq_to_ne
@@ -355,7 +334,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M28
      - rtl/yws_oc_units.sv
-     - 147
+     - 149
      - ``alloc_row        = alloc_row | alloc_row_x[p];``
      - ``alloc_row        = alloc_row & alloc_row_x[p];``
      - bitor_to_and
@@ -364,7 +343,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M29
      - rtl/yws_oc_units.sv
-     - 155
+     - 157
      - ``alloc_kind[alloc_issue.uop.unit] = 1'b1;``
      - ``alloc_kind[alloc_issue.uop.unit] = 1'b0;``
      - one_to_zero
@@ -373,13 +352,40 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M30
      - rtl/yws_oc_units.sv
-     - 146
+     - 148
      - ``alloc_bank       = alloc_bank | alloc_bank_x[p];``
      - ``alloc_bank       = alloc_bank & alloc_bank_x[p];``
      - bitor_to_and
      - data
      - collector
      - killed
+   * - M31
+     - rtl/yws_warp_ctrl.sv
+     - 371
+     - ``end else if (count_en) begin``
+     - ``end else if (1'b1) begin``
+     - enable_to_one
+     - control
+     - warp_ctrl
+     - pending
+   * - M32
+     - rtl/yws_ibuf.sv
+     - 180
+     - ``if (rsp_uop_r.opcode == CTRL_BRA) begin``
+     - ``if (rsp_uop_r.opcode != CTRL_BRA) begin``
+     - eq_to_ne
+     - control
+     - ibuf
+     - pending
+   * - M33
+     - rtl/yws_oc_units.sv
+     - 150
+     - ``alloc_older_warp = alloc_older_warp | stay_same_warp_x[p];``
+     - ``alloc_older_warp = alloc_older_warp & stay_same_warp_x[p];``
+     - bitor_to_and
+     - data
+     - collector
+     - pending
 
 4. Results
 ==========
@@ -450,4 +456,4 @@ now. CI runs ``make mutants-check``, which builds and runs every row recorded
 as killed and fails when one of them is no longer killed. The table itself is
 changed only by ``make mutants``.
 
-.. draws done: 1 2
+.. draws done: 1 2 3
