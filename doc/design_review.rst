@@ -114,7 +114,9 @@ regression (``make test``).
        cycle.
      - Medium
      - A unit is freed when its instruction moves into the port output
-       register and can be allocated again in the same cycle.
+       register. Since the two-stage issue (PR-3) it is offered again from the
+       next cycle, and the selection stage counts a unit expected to free in
+       its own cycle.
      - ``perf`` on the single variant
    * - DR-11
      - Dispatch was a combinational path from a pipe ready through the
@@ -177,3 +179,84 @@ regression (``make test``).
        acts once it is reached with a PC that differs from the current
        reconvergence PC.
      - ``directed_fault_at_rpc``
+
+3. Review of the Two-Stage Issue
+================================
+
+Splitting selection from issue, registering the register-file ports and
+registering the launch, fetch-response and barrier inputs changed the
+architecture, so the new pipeline was reviewed in the same way before its RTL
+was merged. The reviewer had no part in the change and worked from the
+requirements, the plan and the proposed pipeline. The findings are listed
+below in the same form as section 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - A write chosen in C1 stays at its FIFO head until the RAM write in C2.
+       The next C1 sees the same head with its bank still free and chooses it
+       again, so it is written and released twice and the entry behind it is
+       popped without a write.
+     - High
+     - A head in flight is never chosen again. The entry behind it competes
+       in its place, and a full FIFO whose head is written takes a new
+       writeback at the same edge.
+     - Writeback checker assertion (every FIFO entry written exactly once),
+       unit test ``writeback``, ``directed_wb_contention``
+   * - PR-2
+     - BAR issues, and the slot behind it holds a register-range fault. Warp
+       control applies the arrival a cycle late, so the fault acts while the
+       warp still looks ACTIVE, the warp counts as arrived and finished, and
+       the barrier releases a warp that is still running.
+     - High
+     - The scheduler holds a warp that issued BAR for issue, pop start and
+       head fault until warp control shows it not active. Warp control keeps
+       every arrived warp out of ACTIVE for at least one cycle.
+     - Scheduler and warp-control checker assertions, unit tests ``sched``
+       (BAR held for two extra cycles) and ``warp_ctrl``,
+       ``directed_barrier_fault``
+   * - PR-3
+     - With units offered only one cycle after they free, a selection stage
+       that sees no free unit picks nothing and the unit waits another cycle
+       for the issue stage. Every reuse then costs two cycles and the single
+       variant falls to about 0.80 instructions per cycle.
+     - High
+     - The collector gives stage S a hint that also counts a unit expected to
+       free in the current cycle, from registered terms only, so a unit freed
+       in cycle ``t`` is allocated in ``t + 1``.
+     - ``perf`` on both variants (figures in the README)
+   * - PR-4
+     - The fetch arbiter no longer masks a warp restarted in the same cycle,
+       so a request and a redirect update the fetch PC, the slots and the
+       epoch in one cycle, an order that had never run.
+     - Medium
+     - The redirect or launch takes the fetch PC, the epoch and the slots,
+       and the in-flight count still takes the request, whose response
+       returns with the old epoch and is dropped.
+     - Unit test ``ibuf`` (requests picked in a restart cycle),
+       ``redirect_in_select``
+   * - PR-5
+     - The greedy pointer lags one cycle, so stage S prefers the warp issued
+       two cycles ago over the warp in stage I and breaks the stated issue
+       order.
+     - Medium
+     - Stage S takes the warp in stage I as the greedy warp, and the
+       specification states the choice as one made a cycle ahead and checked
+       again at issue.
+     - Unit test ``sched`` (selection against its own model)
+   * - PR-6
+     - With units offered from registered state, one free unit of 16 means 15
+       held, which never splits evenly, so the alternating tie of the dual
+       offer rule can no longer occur.
+     - Low
+     - The specification no longer states the tie. The RTL keeps the rule,
+       which is unreachable, and its branch is excluded from coverage with
+       that reason.
+     - ``make coverage`` exclusion list
