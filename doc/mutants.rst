@@ -367,7 +367,7 @@ The table below lists every row with the result of its last recorded run.
      - enable_to_one
      - control
      - warp_ctrl
-     - pending
+     - killed
    * - M32
      - rtl/yws_ibuf.sv
      - 180
@@ -376,7 +376,7 @@ The table below lists every row with the result of its last recorded run.
      - eq_to_ne
      - control
      - ibuf
-     - pending
+     - killed
    * - M33
      - rtl/yws_oc_units.sv
      - 150
