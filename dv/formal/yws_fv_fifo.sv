@@ -33,7 +33,9 @@ module yws_fv_fifo #(
   // ==========================================================================
 
   logic [WIDTH-1:0] fifo_head_data_x;
+  logic [WIDTH-1:0] fifo_next_data_x;
   logic             fifo_empty_x;
+  logic             fifo_multi_x;
   logic             fifo_full_x;
 
   yws_fifo #(
@@ -46,14 +48,17 @@ module yws_fv_fifo #(
       .fifo_push_data_x(fifo_push_data_x),
       .fifo_pop_x      (fifo_pop_x),
       .fifo_head_data_x(fifo_head_data_x),
+      .fifo_next_data_x(fifo_next_data_x),
       .fifo_empty_x    (fifo_empty_x),
+      .fifo_multi_x    (fifo_multi_x),
       .fifo_full_x     (fifo_full_x)
   );
 
-  // Users push only while ready and pop only a head
+  // Users push only while ready and pop only a head. A full FIFO takes a
+  // push in the cycle its head is popped.
   always_comb begin
     if (rst_n) begin
-      assume (!(fifo_push_x && fifo_full_x));
+      assume (!(fifo_push_x && fifo_full_x && !fifo_pop_x));
       assume (!(fifo_pop_x && fifo_empty_x));
     end
   end
@@ -112,11 +117,15 @@ module yws_fv_fifo #(
       a_fv_fifo_count : assert (held == TALLY_W'(dut.count_q));
       a_fv_fifo_level : assert (int'(dut.count_q) <= DEPTH);
       a_fv_fifo_full_empty : assert (!(fifo_full_x && fifo_empty_x));
+      a_fv_fifo_multi : assert (fifo_multi_x == (int'(dut.count_q) >= 2));
       if (tracked_q) begin
         a_fv_fifo_tracked_held : assert (!fifo_empty_x && (ahead_q < dut.count_q));
       end
       if (tracked_q && (ahead_q == '0)) begin
         a_fv_fifo_order : assert (fifo_head_data_x == tracked_data_q);
+      end
+      if (tracked_q && (ahead_q == COUNT_W'(1))) begin
+        a_fv_fifo_next_order : assert (fifo_next_data_x == tracked_data_q);
       end
     end
   end

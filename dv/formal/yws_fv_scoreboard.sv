@@ -86,7 +86,9 @@ module yws_fv_scoreboard
   // ==========================================================================
 
   logic [LW-1:0][      SLOTS-1:0] sb_sch_dep_clear_i;
+  logic [LW-1:0][      SLOTS-1:0] sb_sch_cross_i;
   logic [LW-1:0]                  sb_sch_free_valid_i;
+  logic [LW-1:0]                  sb_sch_free_two_i;
   tag_t [LW-1:0]                  sb_sch_free_tag_i;
   logic [LW-1:0]                  sb_wc_pending_x;
   logic [LW-1:0][PWT_ENTRIES-1:0] sb_wb_entry_valid_x;
@@ -112,7 +114,9 @@ module yws_fv_scoreboard
       .sch_sb_issue_tag_i   (issue_tag),
       .sch_sb_issue_count_i (sch_sb_issue_count_i),
       .sb_sch_dep_clear_i   (sb_sch_dep_clear_i),
+      .sb_sch_cross_i       (sb_sch_cross_i),
       .sb_sch_free_valid_i  (sb_sch_free_valid_i),
+      .sb_sch_free_two_i    (sb_sch_free_two_i),
       .sb_sch_free_tag_i    (sb_sch_free_tag_i),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),

@@ -127,13 +127,16 @@ module yws_fv_warp_ctrl
   end
 
   // Events come from ACTIVE warps only, one per warp and cycle, as the
-  // unit's own checker requires. A CTA keeps its size and launches no more warps than it has
+  // unit's own checker requires. An arrival names a warp that exists,
+  // because the unit indexes its warp table with it before the ACTIVE
+  // check. A CTA keeps its size and launches no more warps than it has.
   always_comb begin
     if (rst_n) begin
       assume (int'(cta_ws_launch_x.warp) < NUM_WARPS);
       assume (int'(cta_ws_launch_x.cta) < FV_CTAS);
       assume (int'(cta_ws_launch_x.cta_warps) <= NUM_WARPS);
       assume (cta_ws_launch_x.cta_warps != '0);
+      assume (!sch_wc_bar_valid_i || (int'(sch_wc_bar_warp_i) < NUM_WARPS));
       assume ((dut.bar_hit_x & ~dut.warp_active_x) == '0);
       assume ((dut.end_hit_x & ~dut.warp_active_x) == '0);
       assume ((dut.bar_hit_x & dut.end_hit_x) == '0);

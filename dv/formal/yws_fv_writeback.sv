@@ -11,7 +11,7 @@ module yws_fv_writeback
     localparam int COUNT_W   = $clog2(WB_FIFO_DEPTH + 1),
     localparam int TALLY_W   = COUNT_W + 2,
     localparam int WAIT_W    = 5,
-    localparam int WAIT_MAX  = URGENT_WAIT + NUM_FIFOS
+    localparam int WAIT_MAX  = URGENT_WAIT + NUM_FIFOS + 1
 ) (
     input logic clk,
 
@@ -46,10 +46,10 @@ module yws_fv_writeback
 
   logic      [NUM_PIPES-1:0] ws_pipe_wb_ready_w;
   logic      [NUM_BANKS-1:0] wb_oc_urgent_c1;
-  logic      [NUM_BANKS-1:0] wb_rf_write_valid_w;
-  row_t      [NUM_BANKS-1:0] wb_rf_write_row_w;
-  mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_w;
-  row_data_t [NUM_BANKS-1:0] wb_rf_write_data_w;
+  logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2;
+  row_t      [NUM_BANKS-1:0] wb_rf_write_row_c2;
+  mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c2;
+  row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c2;
   logic      [NUM_BANKS-1:0] wb_sb_release_valid_w;
   release_t  [NUM_BANKS-1:0] wb_sb_release_w;
   logic                      wb_cr_perr_valid_x;
@@ -68,10 +68,10 @@ module yws_fv_writeback
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_w  (wb_rf_write_valid_w),
-      .wb_rf_write_row_w    (wb_rf_write_row_w),
-      .wb_rf_write_mask_w   (wb_rf_write_mask_w),
-      .wb_rf_write_data_w   (wb_rf_write_data_w),
+      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
+      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
+      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
+      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)
@@ -127,11 +127,11 @@ module yws_fv_writeback
     for (int f = 0; f < NUM_FIFOS; f++) begin
       wait_over |= int'(head_age_q[f]) > WAIT_MAX;
       tally_wrong |= (push_tally_q[f] - pop_tally_q[f]) != TALLY_W'(fifo_count[f]);
-      push_full |= dut.fifo_push[f] && dut.fifo_full[f];
+      push_full |= dut.fifo_push[f] && dut.fifo_full[f] && !dut.fifo_pop[f];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       release_count_wrong[b] = wb_sb_release_valid_w[b] &&
-          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_w[b]));
+          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_c2[b]));
     end
   end
 
@@ -140,6 +140,7 @@ module yws_fv_writeback
   // ==========================================================================
 
   typedef struct packed {
+    logic  drop;
     warp_t warp;
     tag_t  tag;
     mask_t mask;
@@ -155,7 +156,14 @@ module yws_fv_writeback
   logic                                tracked_written;
   logic                                tracked_wrong;
 
+  logic track_drop;
+
   assign track_push = track_start && !tracked_q && dut.fifo_push[track_fifo];
+  assign track_drop = (int'(pipe_ws_wb_w[track_fifo].warp) >= NUM_WARPS) ||
+                      (int'(pipe_ws_wb_w[track_fifo].tag) >= PWT_ENTRIES) ||
+                      !sb_wb_entry_valid_x[pipe_ws_wb_w[track_fifo].warp[$clog2(NUM_WARPS)-1:0]]
+                                          [pipe_ws_wb_w[track_fifo].tag[$clog2(PWT_ENTRIES)-1:0]] ||
+                      (pipe_ws_wb_w[track_fifo].mask == '0);
   assign ahead_now  = COUNT_W'(push_tally_q[track_fifo] - pop_tally_q[track_fifo]) -
                       COUNT_W'(dut.fifo_pop[track_fifo]);
   assign tracked_pop = tracked_q && dut.fifo_pop[tracked_fifo_q];
@@ -173,23 +181,27 @@ module yws_fv_writeback
     end
     if (track_push) begin
       tracked_fifo_q      <= track_fifo;
+      tracked_q_data.drop <= track_drop;
       tracked_q_data.warp <= pipe_ws_wb_w[track_fifo].warp;
       tracked_q_data.tag  <= pipe_ws_wb_w[track_fifo].tag;
       tracked_q_data.mask <= pipe_ws_wb_w[track_fifo].mask;
     end
   end
 
-  // The tracked entry leaves through exactly one bank, with its own fields
+  // The tracked entry was chosen in C1 and leaves the FIFO in C2, the cycle
+  // of its RAM write, through exactly one bank and with its own fields. An
+  // entry for a free pending-write entry or with no lanes leaves unwritten.
   always_comb begin
     tracked_written = 1'b0;
     tracked_wrong   = 1'b0;
     if (tracked_pop && (ahead_q == '0)) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (wb_rf_write_valid_w[b] && dut.bank_winner[b][tracked_fifo_q]) begin
+        if (wb_rf_write_valid_c2[b] && dut.winner_q[b][tracked_fifo_q]) begin
+          tracked_wrong |= tracked_written || tracked_q_data.drop;
           tracked_written = 1'b1;
           tracked_wrong |= (wb_sb_release_w[b].warp != tracked_q_data.warp) ||
                            (wb_sb_release_w[b].tag != tracked_q_data.tag) ||
-                           (wb_rf_write_mask_w[b] != tracked_q_data.mask);
+                           (wb_rf_write_mask_c2[b] != tracked_q_data.mask);
         end
       end
     end
@@ -206,7 +218,7 @@ module yws_fv_writeback
       a_fv_wb_push_room : assert (!push_full);
       a_fv_wb_release_count : assert (release_count_wrong == '0);
       if (tracked_pop && (ahead_q == '0)) begin
-        a_fv_wb_tracked_write : assert (tracked_written && !tracked_wrong);
+        a_fv_wb_tracked_write : assert ((tracked_written || tracked_q_data.drop) && !tracked_wrong);
       end
     end
   end

@@ -515,16 +515,36 @@ module yws_collector_chk
     twin_alloc_busy = |(twin_alloc & unit_valid_x & ~unit_free_x);
   end
 
+  // The bank port is driven in C2 from the grant registered at the end of
+  // C1. Each granted source keeps its bank and row for the C2 compare, and
+  // a bank with an urgent write in C1 is written in C2, so it must see no
+  // read then.
+  logic [NUM_BANKS-1:0]                              twin_urgent_c2_q;
+  logic [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] twin_bank_c2_q;
+  row_t [   NUM_CU-1:0][NUM_SRC-1:0]                twin_row_c2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_urgent_c2_q <= '0;
+    end else begin
+      twin_urgent_c2_q <= wb_oc_urgent_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    twin_bank_c2_q <= yws_collector.unit_bank_x;
+    twin_row_c2_q  <= yws_collector.unit_row_x;
+  end
+
   always_comb begin
     twin_port_clash = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      twin_port_clash |= oc_wb_read_grant_c1[b] != yws_collector.oc_rf_read_valid_c1[b];
-      twin_port_clash |= wb_oc_urgent_c1[b] && yws_collector.oc_rf_read_valid_c1[b];
+      twin_port_clash |= read_grant_c2_q[b] != oc_rf_read_valid_c2[b];
+      twin_port_clash |= twin_urgent_c2_q[b] && oc_rf_read_valid_c2[b];
       for (int u = 0; u < NUM_CU; u++) begin
         for (int k = 0; k < NUM_SRC; k++) begin
-          twin_port_clash |= arb_grant_c1[u][k] && yws_collector.unit_bank_x[u][k][b] &&
-              (!yws_collector.oc_rf_read_valid_c1[b] ||
-               (yws_collector.unit_row_x[u][k] != yws_collector.oc_rf_read_row_c1[b]));
+          twin_port_clash |= grant_c2_q[u][k] && twin_bank_c2_q[u][k][b] &&
+              (!oc_rf_read_valid_c2[b] || (twin_row_c2_q[u][k] != yws_collector.oc_rf_read_row_c2[b]));
         end
       end
     end

@@ -122,6 +122,13 @@ module yws_stack_chk
   assert property (@(posedge clk) disable iff (!rst_n) (start_hit & outstanding_q) == '0)
   else $error("yws_stack: second event for a warp with one outstanding");
 
+  // The stack proof assumes this of its inputs
+  a_one_start_per_warp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(branch_fire && event_fire && (oc_rs_branch_d.warp == sch_rs_event_i.warp)) &&
+    !(event_fire && rs_sch_pop_grant_valid_i && (sch_rs_event_i.warp == rs_sch_pop_grant_warp_i)))
+  else $error("yws_stack: two events start for warp %0d in one cycle", sch_rs_event_i.warp);
+
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
     rs_sch_pop_grant_valid_i |-> ((grant_hit & sch_rs_pop_request_i) != '0))

@@ -269,7 +269,8 @@ module yws_warp_ctrl_chk
   // ==========================================================================
 
   // Same labels as the barrier proof. Warps launched into each open CTA are
-  // counted from the launch and retire ports.
+  // counted from the registered launch, in the cycle the unit applies it,
+  // and from the retire port.
   logic  [CTA_SLOTS-1:0] twin_open_q;
   warp_t                 twin_launched_q[CTA_SLOTS];
   logic  [CTA_SLOTS-1:0] twin_last_retire;
@@ -292,11 +293,11 @@ module yws_warp_ctrl_chk
       end
     end else begin
       for (int c = 0; c < CTA_SLOTS; c++) begin
-        if (launch_fire_x && (int'(cta_ws_launch_x.cta) == c) &&
+        if (launch_valid_q && (int'(launch_q.cta) == c) &&
             (!twin_open_q[c] || twin_last_retire[c])) begin
           twin_open_q[c]     <= 1'b1;
           twin_launched_q[c] <= warp_t'(1);
-        end else if (launch_fire_x && (int'(cta_ws_launch_x.cta) == c)) begin
+        end else if (launch_valid_q && (int'(launch_q.cta) == c)) begin
           twin_launched_q[c] <= twin_launched_q[c] + 1'b1;
         end else if (twin_last_retire[c]) begin
           twin_open_q[c] <= 1'b0;
@@ -316,6 +317,15 @@ module yws_warp_ctrl_chk
         end
       end
     end
+  end
+
+  // The barrier proof assumes this of its inputs. The unit reads its warp
+  // table at the arrival's warp before it checks the warp is ACTIVE.
+  for (genvar s = 0; s < NUM_SCHED; s++) begin : g_twin_arrival
+    a_bar_warp_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sch_wc_bar_valid_i[s] |-> (int'(yws_warp_ctrl.sch_wc_bar_warp_i[s]) < NUM_WARPS))
+    else $error("warp_ctrl: barrier arrival %0d names a warp out of range", s);
   end
 
   a_fv_wc_barrier_all_arrived :

@@ -210,9 +210,13 @@ module yws_writeback_chk
   // Cover points
   // ==========================================================================
 
-  logic cover_read_wins;
-  logic cover_urgent_full;
-  logic cover_urgent_age;
+  logic                 cover_read_wins;
+  logic                 cover_urgent_full;
+  logic                 cover_urgent_age;
+  logic [NUM_FIFOS-1:0] cover_full_waiting;
+
+  // A full FIFO whose head is in flight to the RAM makes nothing urgent
+  assign cover_full_waiting = fifo_full & ~yws_writeback.inflight_q;
 
   always_comb begin
     cover_read_wins   = 1'b0;
@@ -222,9 +226,9 @@ module yws_writeback_chk
       cover_read_wins = cover_read_wins ||
           (|bank_head_target[b] && oc_wb_read_grant_c1[b] && !wb_oc_urgent_c1[b]);
       cover_urgent_full = cover_urgent_full ||
-          (wb_oc_urgent_c1[b] && |(bank_head_target[b] & fifo_full));
+          (wb_oc_urgent_c1[b] && |(bank_head_target[b] & cover_full_waiting));
       cover_urgent_age = cover_urgent_age ||
-          (wb_oc_urgent_c1[b] && !(|(bank_head_target[b] & fifo_full)));
+          (wb_oc_urgent_c1[b] && !(|(bank_head_target[b] & cover_full_waiting)));
     end
   end
 
@@ -249,10 +253,15 @@ module yws_writeback_chk
 
   // Same labels as the write FIFO and writeback proofs. Each FIFO has a
   // shadow queue of what it accepted, where the proof follows one entry.
-  localparam int TWIN_WAIT_MAX = URGENT_WAIT + NUM_FIFOS;
+  // A head is chosen in C1 and leaves the FIFO with its RAM write in C2, so
+  // the wait bound holds one cycle more than the urgency wait and the FIFO
+  // count. A writeback for a free entry is queued as well and leaves without
+  // a write.
+  localparam int TWIN_WAIT_MAX = URGENT_WAIT + NUM_FIFOS + 1;
   localparam int TWIN_PTR_W = $clog2(WB_FIFO_DEPTH);
 
   typedef struct packed {
+    logic  drop;
     warp_t warp;
     tag_t  tag;
     mask_t mask;
@@ -263,7 +272,7 @@ module yws_writeback_chk
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       twin_release_count_wrong[b] = wb_sb_release_valid_w[b] &&
-          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_w[b]));
+          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_c2[b]));
     end
   end
 
@@ -281,7 +290,11 @@ module yws_writeback_chk
       logic        [   TWIN_PTR_W+2:0] held_q;
       logic        [              4:0] age_q;
       twin_entry_t                     written;
-      logic                            written_valid;
+      logic        [              1:0] written_count;
+      logic                            push_drop;
+
+      assign push_drop = !yws_writeback.entry_valid_pad[pipe_ws_wb_w[s][p].warp][pipe_ws_wb_w[s][p].tag]
+                      || (pipe_ws_wb_w[s][p].mask == '0);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -308,6 +321,7 @@ module yws_writeback_chk
       always_ff @(posedge clk) begin
         if (fifo_push[F]) begin
           queue_q[tail_q] <= '{
+              drop: push_drop,
               warp: pipe_ws_wb_w[s][p].warp,
               tag: pipe_ws_wb_w[s][p].tag,
               mask: pipe_ws_wb_w[s][p].mask
@@ -315,16 +329,18 @@ module yws_writeback_chk
         end
       end
 
+      // RAM writes in C2 of the entry this FIFO chose in C1
       always_comb begin
-        written_valid = 1'b0;
+        written_count = '0;
         written       = '0;
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (wb_rf_write_valid_w[b] && yws_writeback.bank_winner[b][F]) begin
-            written_valid = 1'b1;
+          if (wb_rf_write_valid_c2[b] && winner_q[b][F]) begin
+            written_count = written_count + 1'b1;
             written = '{
+                drop: 1'b0,
                 warp: wb_sb_release_w[b].warp,
                 tag: wb_sb_release_w[b].tag,
-                mask: wb_rf_write_mask_w[b]
+                mask: wb_rf_write_mask_c2[b]
             };
           end
         end
@@ -341,11 +357,12 @@ module yws_writeback_chk
 
       a_fv_wb_push_room :
       assert property (@(posedge clk) disable iff (!rst_n) !(fifo_push[F] && fifo_full[F] && !fifo_pop[F]))
-      else $error("yws_writeback: push into full FIFO %0d", F);
+      else $error("yws_writeback: push into full FIFO %0d with no head leaving", F);
 
       a_fv_wb_tracked_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !fifo_pop[F] || (written_valid && (written == queue_q[head_q])))
+        !fifo_pop[F] || (queue_q[head_q].drop ? (written_count == '0) :
+                         ((written_count == 2'd1) && (written == queue_q[head_q]))))
       else $error("yws_writeback: FIFO %0d wrote an entry out of order", F);
 
       a_fv_fifo_level :
@@ -368,10 +385,26 @@ module yws_writeback_chk
 
       a_fv_fifo_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !fifo_pop[F] || ((yws_writeback.fifo_head[F].warp == queue_q[head_q].warp) &&
+        !fifo_pop[F] || ((yws_writeback.fifo_head[F].drop == queue_q[head_q].drop) &&
+                         (yws_writeback.fifo_head[F].warp == queue_q[head_q].warp) &&
                          (yws_writeback.fifo_head[F].tag == queue_q[head_q].tag) &&
                          (yws_writeback.fifo_head[F].mask == queue_q[head_q].mask)))
       else $error("yws_writeback: FIFO %0d head out of order", F);
+
+      a_fv_fifo_multi :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        yws_writeback.fifo_multi[F] == (int'(held_q) >= 2))
+      else $error("yws_writeback: FIFO %0d second-entry flag differs from its occupancy", F);
+
+      // The entry behind the head competes while the head is in flight
+      a_fv_fifo_next_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(int'(held_q) >= 2) ||
+        ((yws_writeback.fifo_next[F].drop == queue_q[head_q+1'b1].drop) &&
+         (yws_writeback.fifo_next[F].warp == queue_q[head_q+1'b1].warp) &&
+         (yws_writeback.fifo_next[F].tag == queue_q[head_q+1'b1].tag) &&
+         (yws_writeback.fifo_next[F].mask == queue_q[head_q+1'b1].mask)))
+      else $error("yws_writeback: FIFO %0d entry behind the head out of order", F);
     end
   end
 
