@@ -201,9 +201,9 @@ added. Every point must be hit, and a ``cover property`` label found in
 ``rtl/chk`` or ``dv/tb`` but missing from the data fails the target. The
 points are listed below.
 
-========================== ====================== ===================================================================
+========================== ====================== ====================================================================================================================
 Point                      Written in             Hit when
-========================== ====================== ===================================================================
+========================== ====================== ====================================================================================================================
 ``c_stack_depth_full``     ``yws_stack_chk``      A warp's stack depth reaches 16
 ``c_exit_while_divergent`` ``yws_stack_chk``      The stack takes an EXIT event from a warp at a depth above 0
 ``c_barrier_with_exited``  ``yws_warp_ctrl_chk``  A CTA's barrier count is complete with finished warps in it
@@ -219,15 +219,15 @@ Point                      Written in             Hit when
 ``c_wb_fifo_full``         ``yws_writeback_chk``  A write FIFO is full
 ``c_read_wins_bank``       ``yws_writeback_chk``  A bank grants a read while a FIFO head waits for it and no write is urgent
 ``c_urgent_beats_read``    ``yws_collector_chk``  An urgent write takes a bank on which a read is pending
-``c_urgent_by_age``        ``yws_writeback_chk``  A bank's write is urgent and no full FIFO heads for it
-``c_urgent_by_full``       ``yws_writeback_chk``  A bank's write is urgent because a full FIFO heads for it
+``c_urgent_by_age``        ``yws_writeback_chk``  A bank's write is urgent and no full FIFO without a write in flight heads for it
+``c_urgent_by_full``       ``yws_writeback_chk``  A bank's write is urgent because a full FIFO without a write in flight heads for it
 ``c_reject_whole_mask``    ``yws_collector_chk``  An accept response rejects every lane of its request
 ``c_reject_all_lanes``     ``yws_collector_chk``  An accept response rejects all 32 lanes
 ``c_replay_all_lanes``     ``yws_collector_chk``  A 32-lane request completes on its 32nd pass, one lane per pass
 ``c_dual_contested_unit``  ``yws_collector_chk``  Dual variant: a unit is allocated while one is free and neither scheduler is at its cap
 ``c_dual_held_cap``        ``yws_collector_chk``  Dual variant: a scheduler holds 12 units while a unit is free
 ``cg_reset_busy``          ``tb_top``             Reset is asserted while launch, retire, fetch request and response, dispatch, accept, writeback and APB are all busy
-========================== ====================== ===================================================================
+========================== ====================== ====================================================================================================================
 
 The cover points reach signals of the unit outside the checker ports by
 upward references to the unit (for example ``yws_collector.arb_conflict_c1``),
@@ -314,9 +314,23 @@ symbolic word and returns free data for every other address, so the stack
 logic is proved for any contents of the words it does not watch. The FIFO,
 accept and collector proofs follow one freely chosen entry, unit or lane.
 The harness inputs are constrained to the rules that the units' checkers
-assert on their inputs, for example one stack event per warp, barrier
-arrivals and warp ends from ACTIVE warps only, and reject masks inside the
-request mask.
+assert on their inputs, for example one stack event per warp
+(``a_one_event_per_warp``), no branch or pop grant starting with an issue
+event of the same warp (``a_one_start_per_warp``), barrier arrivals that
+name an existing warp (``a_bar_warp_range``), barrier arrivals and warp
+ends from ACTIVE warps only, and reject masks inside the request mask.
+
+The proofs follow the two-cycle register-file pipeline. The collector
+registers its bank grant at the end of C1 and drives the RAM pins in C2, and
+the writeback chooses its write in C1 and writes the RAM, pops the FIFO and
+releases the scoreboard entry in C2. Every access to a bank port is
+therefore counted in C2. The collector proof takes the C2 write of each
+bank as a free input that follows the writeback rule, a write only on a
+bank that was urgent or not granted to a read in C1 (``a_read_grant_blocks_write``
+in the writeback checker). A write FIFO that is full takes a writeback in
+the cycle its head writes the RAM, and a writeback for a free pending-write
+entry is queued and leaves without a write, which the tracked-write
+property checks as well.
 
 The proofs, their sizes and the results of the last run are listed below.
 Times are wall-clock seconds on a shared machine.
@@ -324,23 +338,23 @@ Times are wall-clock seconds on a shared machine.
 ====================== ========================================== ================ ===== ====== =======
 Proof                  Size                                       Engine           Depth Result Time, s
 ====================== ========================================== ================ ===== ====== =======
-``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   160
-``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   3
+``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   209
+``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   5
 ``oc_accept``          4 collector units                          abc pdr          none  PASS   6
-``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   3
-``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   52
-``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   111
-``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   10
-``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   143
+``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   4
+``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   49
+``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   82
+``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   33
+``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   57
 ====================== ========================================== ================ ===== ====== =======
 
-The whole run took 314 s of wall-clock time with two proofs at a time.
+The whole run took 236 s of wall-clock time with two proofs at a time.
 
 The properties are listed below by label.
 
-================================= ====================== ==============================================================
+================================= ====================== ==============================================================================================
 Label                             Proof                  Property
-================================= ====================== ==============================================================
+================================= ====================== ==============================================================================================
 ``a_fv_stack_depth_max``          ``stack``              Every warp's depth stays within 0 to 16
 ``a_fv_stack_work_depth_max``     ``stack``              The engine's working depth stays within 0 to 16
 ``a_fv_stack_write_top``          ``stack``              No write lands below the top entry of the warp
@@ -352,6 +366,8 @@ Label                             Proof                  Property
 ``a_fv_fifo_full_empty``          ``fifo``               Full and empty are never both asserted
 ``a_fv_fifo_tracked_held``        ``fifo``               A tracked entry stays in the FIFO until popped
 ``a_fv_fifo_order``               ``fifo``               Entries leave in push order with their data
+``a_fv_fifo_next_order``          ``fifo``               The entry behind the head is the next one pushed, with its data
+``a_fv_fifo_multi``               ``fifo``               The second-entry flag is set exactly while two or more entries are held
 ``a_fv_accept_count``             ``oc_accept``          Requests in equal answers out plus occupancy
 ``a_fv_accept_level``             ``oc_accept``          Occupancy never exceeds the unit count
 ``a_fv_accept_full_empty``        ``oc_accept``          Full and empty are never both asserted
@@ -362,15 +378,15 @@ Label                             Proof                  Property
 ``a_fv_sb_release_once``          ``scoreboard_release`` An entry is valid exactly while lanes are still owed, so it is freed once, after its last lane
 ``a_fv_sb_lane_count``            ``scoreboard_release`` The stored lane count equals the lanes still owed
 ``a_fv_sb_issue_clear``           ``scoreboard_issue``   No issue while a source or the destination matches a pending entry of the warp
-``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head is written within 11 cycles
-``a_fv_wb_fifo_count``            ``writeback``          Accepted writebacks equal bank writes plus occupancy
-``a_fv_wb_push_room``             ``writeback``          No writeback is pushed into a full FIFO
+``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head leaves within 12 cycles
+``a_fv_wb_fifo_count``            ``writeback``          Accepted writebacks equal FIFO pops plus occupancy
+``a_fv_wb_push_room``             ``writeback``          No writeback is pushed into a full FIFO unless its head leaves in that cycle
 ``a_fv_wb_release_count``         ``writeback``          The release count equals the lanes written
-``a_fv_wb_tracked_write``         ``writeback``          A tracked writeback is written once, in order, with its warp, tag and mask
+``a_fv_wb_tracked_write``         ``writeback``          A tracked writeback is written once as it leaves, in order, with its warp, tag and mask
 ``a_fv_wc_barrier_all_arrived``   ``warp_ctrl``          A barrier releases with no warp of the CTA still ACTIVE or DRAIN
 ``a_fv_wc_barrier_all_launched``  ``warp_ctrl``          A barrier releases only after every warp of the CTA has launched
 ``a_fv_oc_alloc_once``            ``collector``          A unit is allocated only when free, and once per cycle
-``a_fv_oc_bank_port``             ``collector``          One read per bank and cycle, none on a bank with an urgent write
+``a_fv_oc_bank_port``             ``collector``          One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
 ``a_fv_oc_warp_order``            ``collector``          A unit dispatches only when it is the oldest unit of its warp
 ``a_fv_oc_read_bound``            ``collector``          A pending read is granted within 5 cycles in which its bank is not urgent
 ``a_fv_oc_lane_once``             ``collector``          Each LDST lane is accepted once and only if requested
@@ -378,7 +394,7 @@ Label                             Proof                  Property
 ``a_fv_oc_free_empty``            ``collector``          An LDST unit frees only on an empty reject mask
 ``a_fv_oc_replay_mask``           ``collector``          After a replay the mask is the held mask less the accepted lanes
 ``a_fv_oc_whole_reject``          ``collector``          A whole-mask reject keeps the unit with its mask
-================================= ====================== ==============================================================
+================================= ====================== ==============================================================================================
 
 In the checkers the write FIFO and accept labels are checked on every FIFO
 of the writeback and on the accept FIFO of every dispatch port. The read
