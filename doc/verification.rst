@@ -378,7 +378,7 @@ Label                             Proof                  Property
 ``a_fv_sb_release_once``          ``scoreboard_release`` An entry is valid exactly while lanes are still owed, so it is freed once, after its last lane
 ``a_fv_sb_lane_count``            ``scoreboard_release`` The stored lane count equals the lanes still owed
 ``a_fv_sb_issue_clear``           ``scoreboard_issue``   No issue while a source or the destination matches a pending entry of the warp
-``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head leaves within 12 cycles
+``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head is written or dropped within 11 cycles
 ``a_fv_wb_fifo_count``            ``writeback``          Accepted writebacks equal FIFO pops plus occupancy
 ``a_fv_wb_push_room``             ``writeback``          No writeback is pushed into a full FIFO unless its head leaves in that cycle
 ``a_fv_wb_release_count``         ``writeback``          The release count equals the lanes written

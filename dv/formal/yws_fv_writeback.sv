@@ -11,7 +11,7 @@ module yws_fv_writeback
     localparam int COUNT_W   = $clog2(WB_FIFO_DEPTH + 1),
     localparam int TALLY_W   = COUNT_W + 2,
     localparam int WAIT_W    = 5,
-    localparam int WAIT_MAX  = URGENT_WAIT + NUM_FIFOS + 1
+    localparam int WAIT_MAX  = URGENT_WAIT + NUM_FIFOS
 ) (
     input logic clk,
 

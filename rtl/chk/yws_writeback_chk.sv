@@ -253,11 +253,10 @@ module yws_writeback_chk
 
   // Same labels as the write FIFO and writeback proofs. Each FIFO has a
   // shadow queue of what it accepted, where the proof follows one entry.
-  // A head is chosen in C1 and leaves the FIFO with its RAM write in C2, so
-  // the wait bound holds one cycle more than the urgency wait and the FIFO
-  // count. A writeback for a free entry is queued as well and leaves without
-  // a write.
-  localparam int TWIN_WAIT_MAX = URGENT_WAIT + NUM_FIFOS + 1;
+  // A head is chosen in C1 and leaves the FIFO with its RAM write in C2. The
+  // entry behind it competes from C1 on, so the wait bound stays the same.
+  // A writeback for a free entry is queued as well and leaves unwritten.
+  localparam int TWIN_WAIT_MAX = URGENT_WAIT + NUM_FIFOS;
   localparam int TWIN_PTR_W = $clog2(WB_FIFO_DEPTH);
 
   typedef struct packed {
