@@ -455,17 +455,19 @@ module yws_collector_chk
 
   // The last free unit is offered to one scheduler only, so the contest is
   // taken as an allocation with one free unit and both schedulers below cap.
+  // Units are offered from registered state, where a free unit is one that
+  // is not valid.
   if (NUM_SCHED == 2) begin : g_cover_dual
     localparam logic [4:0] COVER_CAP = 5'(MAX_CU_PER_SCHED_DUAL);
 
     c_dual_contested_unit :
     cover property (@(posedge clk) disable iff (!rst_n)
-      |sch_oc_alloc_valid_i && $countones(unit_free_x) == 1 &&
+      |sch_oc_alloc_valid_i && free_count_x == 1 &&
       oc_cr_held_x[0] < COVER_CAP && oc_cr_held_x[1] < COVER_CAP);
 
     c_dual_held_cap :
     cover property (@(posedge clk) disable iff (!rst_n)
-      (oc_cr_held_x[0] == COVER_CAP || oc_cr_held_x[1] == COVER_CAP) && |unit_free_x);
+      (oc_cr_held_x[0] == COVER_CAP || oc_cr_held_x[1] == COVER_CAP) && free_count_x != 0);
   end
   // ==========================================================================
   // Proof twins
