@@ -455,17 +455,19 @@ module yws_collector_chk
 
   // The last free unit is offered to one scheduler only, so the contest is
   // taken as an allocation with one free unit and both schedulers below cap.
+  // Units are offered from registered state, where a free unit is one that
+  // is not valid.
   if (NUM_SCHED == 2) begin : g_cover_dual
     localparam logic [4:0] COVER_CAP = 5'(MAX_CU_PER_SCHED_DUAL);
 
     c_dual_contested_unit :
     cover property (@(posedge clk) disable iff (!rst_n)
-      |sch_oc_alloc_valid_i && $countones(unit_free_x) == 1 &&
+      |sch_oc_alloc_valid_i && free_count_x == 1 &&
       oc_cr_held_x[0] < COVER_CAP && oc_cr_held_x[1] < COVER_CAP);
 
     c_dual_held_cap :
     cover property (@(posedge clk) disable iff (!rst_n)
-      (oc_cr_held_x[0] == COVER_CAP || oc_cr_held_x[1] == COVER_CAP) && |unit_free_x);
+      (oc_cr_held_x[0] == COVER_CAP || oc_cr_held_x[1] == COVER_CAP) && free_count_x != 0);
   end
   // ==========================================================================
   // Proof twins
@@ -515,16 +517,36 @@ module yws_collector_chk
     twin_alloc_busy = |(twin_alloc & unit_valid_x & ~unit_free_x);
   end
 
+  // The bank port is driven in C2 from the grant registered at the end of
+  // C1. Each granted source keeps its bank and row for the C2 compare, and
+  // a bank with an urgent write in C1 is written in C2, so it must see no
+  // read then.
+  logic [NUM_BANKS-1:0]                              twin_urgent_c2_q;
+  logic [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] twin_bank_c2_q;
+  row_t [   NUM_CU-1:0][NUM_SRC-1:0]                twin_row_c2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_urgent_c2_q <= '0;
+    end else begin
+      twin_urgent_c2_q <= wb_oc_urgent_c1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    twin_bank_c2_q <= yws_collector.unit_bank_x;
+    twin_row_c2_q  <= yws_collector.unit_row_x;
+  end
+
   always_comb begin
     twin_port_clash = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      twin_port_clash |= oc_wb_read_grant_c1[b] != yws_collector.oc_rf_read_valid_c1[b];
-      twin_port_clash |= wb_oc_urgent_c1[b] && yws_collector.oc_rf_read_valid_c1[b];
+      twin_port_clash |= read_grant_c2_q[b] != oc_rf_read_valid_c2[b];
+      twin_port_clash |= twin_urgent_c2_q[b] && oc_rf_read_valid_c2[b];
       for (int u = 0; u < NUM_CU; u++) begin
         for (int k = 0; k < NUM_SRC; k++) begin
-          twin_port_clash |= arb_grant_c1[u][k] && yws_collector.unit_bank_x[u][k][b] &&
-              (!yws_collector.oc_rf_read_valid_c1[b] ||
-               (yws_collector.unit_row_x[u][k] != yws_collector.oc_rf_read_row_c1[b]));
+          twin_port_clash |= grant_c2_q[u][k] && twin_bank_c2_q[u][k][b] &&
+              (!oc_rf_read_valid_c2[b] || (twin_row_c2_q[u][k] != yws_collector.oc_rf_read_row_c2[b]));
         end
       end
     end
