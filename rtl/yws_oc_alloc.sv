@@ -124,7 +124,7 @@ module yws_oc_alloc
 
     assign oc_sch_cu_available_i[0] = any_free_x;
     assign oc_sch_cu_hint_i[0]      = any_free_x | leaving_x;
-    assign oc_sch_cu_spare_i[0]     = (free_count_x >= COUNT_TWO) | (any_free_x & leaving_x);
+    assign oc_sch_cu_spare_i[0]     = free_count_x >= COUNT_TWO;
     assign alloc_unit_x[0]          = lowest_x & {NUM_CU{sch_oc_alloc_valid_i[0] & any_free_x}};
 
     // No contested unit in the single variant
@@ -172,9 +172,9 @@ module yws_oc_alloc
     assign alloc_unit_x[1] = highest_x & {NUM_CU{sch_oc_alloc_valid_i[1] & oc_sch_cu_available_i[1]}};
 
     // The spare hint applies the offer rule to the state after this cycle,
-    // assuming that the scheduler allocates now and that the other one
-    // allocates whenever it is offered a unit. A unit expected to free this
-    // cycle lifts the free-count terms.
+    // assuming that the scheduler allocates now, that the other one
+    // allocates whenever it is offered a unit, and that no unit is freed.
+    // Only the unit hint counts a unit expected to free this cycle.
     for (genvar p = 0; p < 2; p++) begin : g_spare
       localparam int Q = 1 - p;
 
@@ -195,9 +195,9 @@ module yws_oc_alloc
       assign oc_sch_cu_hint_i[p] = oc_sch_cu_available_i[p] | (leaving_x & below_cap_x[p]);
 
       assign oc_sch_cu_spare_i[p] = oc_sch_cu_available_i[p]
+                                  & (free_count_x >= need_one_x)
                                   & (held_next_x < HELD_CAP)
-                                  & (leaving_x | (free_count_x >= need_one_x))
-                                  & (leaving_x | (free_count_x >= need_two_x)
+                                  & ((free_count_x >= need_two_x)
                                      | (held_next_x < other_next_x)
                                      | ((held_next_x == other_next_x) & turn_next_x));
     end

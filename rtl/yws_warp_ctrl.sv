@@ -175,8 +175,25 @@ module yws_warp_ctrl
   // reset so that the first cycle after reset release already accepts a
   // launch. A slot whose registered launch is not yet applied is still FREE
   // and is masked here.
-  assign launch_open_x         = warp_free_x & ~launch_onehot_x;
-  assign ws_cta_launch_ready_x = rst_n && launch_open_x[cta_ws_launch_x.warp];
+  assign launch_open_x = warp_free_x & ~launch_onehot_x;
+
+  // The port's warp field is decoded as two groups of three bits and the pick
+  // is an AND-OR, because this is a path from an input port to an output port.
+  logic [          7:0] launch_high_x;
+  logic [          7:0] launch_low_x;
+  logic [NUM_WARPS-1:0] launch_pick_x;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      launch_high_x[i] = cta_ws_launch_x.warp[5:3] == 3'(i);
+      launch_low_x[i]  = cta_ws_launch_x.warp[2:0] == 3'(i);
+    end
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      launch_pick_x[w] = launch_open_x[w] & launch_high_x[w/8] & launch_low_x[w%8];
+    end
+  end
+
+  assign ws_cta_launch_ready_x = rst_n && |launch_pick_x;
   assign launch_fire_x         = cta_ws_launch_valid_x && ws_cta_launch_ready_x;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -218,10 +218,9 @@ module yws_collector_chk
       oc_sch_cu_available_i[p] == expected_offer_x[p])
     else $error("collector: scheduler %0d offer %b against the rule", p, oc_sch_cu_available_i[p]);
 
-    // A unit expected to free this cycle counts towards the hints
     a_spare_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-      oc_sch_cu_spare_i[p] |-> oc_sch_cu_available_i[p] && (free_count_x >= 2 || |unit_leaving_x))
+      oc_sch_cu_spare_i[p] |-> oc_sch_cu_available_i[p] && free_count_x >= 2)
     else $error("collector: scheduler %0d spare hint with fewer than two free units", p);
 
     a_hint_offered :
@@ -361,11 +360,11 @@ module yws_collector_chk
   // port list stays as it is.
   localparam int COVER_PASS_W = $clog2(NUM_LANES) + 1;
 
-  logic [NUM_SCHED-1:0][NUM_PIPES-1:0][CREDIT_W-1:0] cover_credit_q;
-  logic [NUM_CU-1:0][COVER_PASS_W-1:0]                cover_pass_q;
-  logic [NUM_SCHED-1:0]                               cover_accept_fire;
-  mask_t [NUM_SCHED-1:0]                              cover_accept_mask;
-  logic [NUM_SCHED-1:0][COVER_PASS_W-1:0]             cover_accept_pass;
+  logic  [NUM_SCHED-1:0][   NUM_PIPES-1:0][CREDIT_W-1:0] cover_credit_q;
+  logic  [   NUM_CU-1:0][COVER_PASS_W-1:0]               cover_pass_q;
+  logic  [NUM_SCHED-1:0]                                 cover_accept_fire;
+  mask_t [NUM_SCHED-1:0]                                 cover_accept_mask;
+  logic  [NUM_SCHED-1:0][COVER_PASS_W-1:0]               cover_accept_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,7 +520,7 @@ module yws_collector_chk
   // C1. Each granted source keeps its bank and row for the C2 compare, and
   // a bank with an urgent write in C1 is written in C2, so it must see no
   // read then.
-  logic [NUM_BANKS-1:0]                              twin_urgent_c2_q;
+  logic [NUM_BANKS-1:0]                             twin_urgent_c2_q;
   logic [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] twin_bank_c2_q;
   row_t [   NUM_CU-1:0][NUM_SRC-1:0]                twin_row_c2_q;
 
@@ -671,7 +670,7 @@ module yws_collector_chk
   localparam int TWIN_READ_BOUND = (NUM_CU - 1) * NUM_SRC + NUM_SRC - 1;
 
   logic [NUM_CU-1:0][NUM_SRC-1:0][$clog2(TWIN_READ_BOUND + 2)-1:0] twin_read_wait_q;
-  logic                                                          twin_read_late;
+  logic                                                            twin_read_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -725,10 +724,10 @@ module yws_collector_chk
 
   // Accept FIFO, per port
   for (genvar p = 0; p < NUM_SCHED; p++) begin : g_twin_accept
-    logic [NUM_CU-1:0]                         outstanding_q;
-    logic [NUM_CU-1:0][NUM_CU-1:0]             queue_q;
-    logic [FIFO_COUNT_W-2:0]                   head_q;
-    logic [FIFO_COUNT_W-2:0]                   tail_q;
+    logic [      NUM_CU-1:0]             outstanding_q;
+    logic [      NUM_CU-1:0][NUM_CU-1:0] queue_q;
+    logic [FIFO_COUNT_W-2:0]             head_q;
+    logic [FIFO_COUNT_W-2:0]             tail_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -764,8 +763,9 @@ module yws_collector_chk
     else $error("collector: accept FIFO %0d above its depth", p);
 
     a_fv_accept_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      int'(accept_count_x[p]) == $countones(outstanding_q))
+    assert property (@(posedge clk) disable iff (!rst_n) int'(accept_count_x[p]) == $countones(
+        outstanding_q
+    ))
     else $error("collector: accept FIFO %0d lost or duplicated a request", p);
 
     a_fv_accept_push_room :

@@ -33,6 +33,7 @@ module tb_collector_env
   issue_t    [NUM_SCHED-1:0]      sch_oc_alloc_i;
   logic      [NUM_SCHED-1:0]      oc_sch_cu_available_i;
   logic      [NUM_SCHED-1:0]      oc_sch_cu_spare_i;
+  logic      [NUM_SCHED-1:0]      oc_sch_cu_hint_i;
   logic      [NUM_WARPS-1:0]      oc_cu_held_x;
   row_t      [NUM_WARPS-1:0]      wc_oc_reg_base_x;
   logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c2;
@@ -77,6 +78,7 @@ module tb_collector_env
       .sch_oc_alloc_i        (sch_oc_alloc_i),
       .oc_sch_cu_available_i (oc_sch_cu_available_i),
       .oc_sch_cu_spare_i     (oc_sch_cu_spare_i),
+      .oc_sch_cu_hint_i      (oc_sch_cu_hint_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_oc_reg_base_x),
       .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),

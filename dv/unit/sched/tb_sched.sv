@@ -78,6 +78,7 @@ module tb_sched_env
   ctrl_event_t                     sch_rs_event_i;
   logic                            oc_sch_cu_available_i;
   logic                            oc_sch_cu_spare_i;
+  logic                            oc_sch_cu_hint_i;
   logic                            spare_hint;
   logic        [LW-1:0]            oc_sch_cu_held_i;
   logic                            sch_oc_alloc_valid_i;
@@ -99,6 +100,7 @@ module tb_sched_env
 
   // The collector offers a second unit only when it offers one
   assign oc_sch_cu_spare_i = spare_hint && oc_sch_cu_available_i;
+
 
   yws_sched #(
       .NUM_SCHED(NUM_SCHED)
@@ -134,6 +136,7 @@ module tb_sched_env
       .sch_rs_event_i          (sch_rs_event_i),
       .oc_sch_cu_available_i   (oc_sch_cu_available_i),
       .oc_sch_cu_spare_i       (oc_sch_cu_spare_i),
+      .oc_sch_cu_hint_i        (oc_sch_cu_hint_i),
       .oc_sch_cu_held_i        (oc_sch_cu_held_i),
       .sch_oc_alloc_valid_i    (sch_oc_alloc_valid_i),
       .sch_oc_alloc_i          (sch_oc_alloc_i),
@@ -157,15 +160,18 @@ module tb_sched_env
   // Reference model
   // ==========================================================================
 
-  bit    model_pending        [       LW];
-  bit    model_bar_wait       [       LW];
-  int    model_stamp          [       LW];
-  int    model_greedy;
-  int    model_sel;
-  bit    model_sel_greedy;
-  bit    model_sel_several;
-  int    model_launches;
-  int    cycle;
+  bit model_pending     [LW];
+  bit model_bar_wait    [LW];
+  int model_stamp       [LW];
+  int model_greedy;
+  int model_sel;
+  bit model_sel_greedy;
+  bit model_sel_several;
+  int model_launches;
+  int cycle;
+  // The unit hint may also count a unit that frees this cycle, so it is
+  // driven high on its own every few cycles
+  assign oc_sch_cu_hint_i = oc_sch_cu_available_i || (spare_hint && (cycle % 3 == 0));
   int    phase_cycle;
   string phase;
 
@@ -510,7 +516,7 @@ module tb_sched_env
     if (model_sel >= 0 && ready[model_sel]) issue_expect = model_sel;
 
     // Selection for the next cycle
-    unit_next  = oc_sch_cu_available_i;
+    unit_next  = oc_sch_cu_hint_i;
     event_next = rs_sch_event_ready_i;
     if (model_sel >= 0) begin
       if (needs_cu(ib_sch_head_uop_i[model_sel])) unit_next = oc_sch_cu_spare_i;

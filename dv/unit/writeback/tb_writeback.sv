@@ -464,7 +464,8 @@ module tb_writeback
         bit  entry_ok;
         wb_t wb;
         f = fifo_of(s, p);
-        if (ws_pipe_wb_ready_w[s][p] !== (model_fifo[f].size() < WB_FIFO_DEPTH)) begin
+        // A full FIFO whose head is written this cycle takes a writeback too
+        if (ws_pipe_wb_ready_w[s][p] !== ((model_fifo[f].size() < WB_FIFO_DEPTH) || inflight[f])) begin
           $fatal(1, "cycle %0d: FIFO %0d ready %b with %0d entries", cycle, f,
                  ws_pipe_wb_ready_w[s][p], model_fifo[f].size());
         end
