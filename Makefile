@@ -32,7 +32,7 @@ CFLAGS_TOP   := -CFLAGS -O1
 all: lint test elab
 
 help:
-	@echo "make lint | test | elab | model | synth | clean"
+	@echo "make lint | test | elab | coverage | formal | mutants | model | synth | pnr | gls | clean"
 
 # ============================================================================
 # Lint

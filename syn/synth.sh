@@ -124,3 +124,49 @@ done
 
 sed -n '/^== check_setup/,$p' "$sta_log" | grep -v "^Warning 1111"
 echo "five worst setup paths at WC in $paths"
+
+# ============================================================================
+# Timing after port buffering and design repair
+# ============================================================================
+
+# The netlist above is timed as mapped, so a flop that drives a whole bank's
+# macro pins through one gate, or a port without a buffer, shows the delay of
+# an unbuffered net. The flow buffers the ports and repairs slew, capacitance
+# and fanout before placement, so the same netlist is timed again after those
+# two steps, still without placement or wires.
+command -v openroad > /dev/null || fail "missing tool openroad"
+tech_lef=$("${flow[@]}" -s print-TECH_LEF | sed -n 's/^TECH_LEF: //p')
+sc_lef=$("${flow[@]}" -s print-SC_LEF | sed -n 's/^SC_LEF: //p')
+macro_lefs=$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS: //p')
+[[ -n $tech_lef && -n $sc_lef && -n $macro_lefs ]] || fail "no LEF files from the flow"
+
+repair_tcl=$work/repair.tcl
+repair_log=$work/repair.log
+cat > "$repair_tcl" << EOF
+define_corners WC BC
+foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
+foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
+read_lef $tech_lef
+read_lef $sc_lef
+foreach lef {$macro_lefs} { read_lef \$lef }
+read_verilog $netlist
+link_design yws_$variant
+read_sdc $root/syn/constraints.sdc
+buffer_ports -inputs -outputs
+repair_design
+puts "== repaired setup WC"
+report_checks -path_delay max -corner WC -format summary -group_path_count 5
+report_tns -max
+puts "== repaired hold BC"
+report_checks -path_delay min -corner BC -format summary -group_path_count 5
+puts "== repaired worst setup path WC"
+report_checks -path_delay max -corner WC -fields {fanout}
+EOF
+
+openroad -no_init -exit "$repair_tcl" > "$repair_log" 2>&1 || fail "openroad failed, see $repair_log"
+for section in "== repaired setup WC" "== repaired hold BC" "== repaired worst setup path WC" \
+               "tns max" "slack ("; do
+  grep -qF "$section" "$repair_log" || fail "no '$section' in $repair_log"
+done
+grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
+sed -n '/^== repaired setup WC/,$p' "$repair_log"
