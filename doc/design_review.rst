@@ -256,7 +256,6 @@ below in the same form as section 2.
        held, which never splits evenly, so the alternating tie of the dual
        offer rule can no longer occur.
      - Low
-     - The specification no longer states the tie. The RTL keeps the rule,
-       which is unreachable, and its branch is excluded from coverage with
-       that reason.
-     - ``make coverage`` exclusion list
+     - The specification and the RTL drop the tie rule.
+     - Collector checker (offer rule every cycle), unit test ``collector``
+       (dual offer checked every cycle)

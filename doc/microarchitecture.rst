@@ -141,8 +141,8 @@ record is registered.
 In the dual variant the collector offers units to both schedulers each cycle,
 from registered state. A scheduler holding 12 units is refused. When exactly
 one unit is free it is offered to the scheduler holding fewer. A tie cannot
-occur then, because 15 held units never split evenly, and the alternating tie
-rule kept in the RTL is never exercised. Scheduler 0 takes the lowest free unit
+occur then, because 15 held units never split evenly, so no tie rule is
+needed. Scheduler 0 takes the lowest free unit
 and scheduler 1 the highest, so two allocations in one cycle never collide.
 
 5. Operand Collection and Dispatch

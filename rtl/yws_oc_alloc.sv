@@ -135,10 +135,6 @@ module yws_oc_alloc
 
     logic [1:0] below_cap_x;
     logic [1:0] offer_x;
-    logic       equal_x;
-    logic       tie_en;
-    logic       tie_q;
-    logic       tie_next_x;
 
     always_comb begin
       for (int p = 0; p < 2; p++) begin
@@ -146,22 +142,10 @@ module yws_oc_alloc
       end
     end
 
-    // A single free unit goes to the scheduler holding fewer. On equal
-    // holdings the offer alternates every such cycle, so a scheduler that
-    // does not take its turn cannot hold the unit away from the other.
-    assign equal_x    = held_x[0] == held_x[1];
-    assign offer_x[0] = multi_free_x | (held_x[0] < held_x[1]) | (equal_x & ~tie_q);
-    assign offer_x[1] = multi_free_x | (held_x[1] < held_x[0]) | (equal_x & tie_q);
-    assign tie_en     = any_free_x & ~multi_free_x & equal_x;
-    assign tie_next_x = tie_en ? ~tie_q : tie_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        tie_q <= 1'b0;
-      end else if (tie_en) begin
-        tie_q <= ~tie_q;
-      end
-    end
+    // A single free unit goes to the scheduler holding fewer. The holdings
+    // are never equal then, because the other 15 units split unevenly.
+    assign offer_x[0] = multi_free_x | (held_x[0] < held_x[1]);
+    assign offer_x[1] = multi_free_x | (held_x[1] < held_x[0]);
 
     // Scheduler 0 takes the lowest free unit, scheduler 1 the highest
     for (genvar p = 0; p < 2; p++) begin : g_port
@@ -183,27 +167,24 @@ module yws_oc_alloc
       lane_count_t other_next_x;
       lane_count_t need_one_x;
       lane_count_t need_two_x;
-      logic        turn_next_x;
 
       assign other_x = oc_sch_cu_available_i[Q];
       assign held_next_x = held_x[p] + COUNT_ONE;
       assign other_next_x = held_x[Q] + lane_count_t'(other_x);
       assign need_one_x = other_x ? COUNT_THREE : COUNT_TWO;
       assign need_two_x = need_one_x + COUNT_ONE;
-      assign turn_next_x = (p == 0) ? ~tie_next_x : tie_next_x;
 
       assign oc_sch_cu_hint_i[p] = oc_sch_cu_available_i[p] | (leaving_x & below_cap_x[p]);
 
       assign oc_sch_cu_spare_i[p] = oc_sch_cu_available_i[p]
                                   & (free_count_x >= need_one_x)
                                   & (held_next_x < HELD_CAP)
-                                  & ((free_count_x >= need_two_x)
-                                     | (held_next_x < other_next_x)
-                                     | ((held_next_x == other_next_x) & turn_next_x));
+                                  & ((free_count_x >= need_two_x) | (held_next_x < other_next_x));
     end
 
+    // The offer is registered-state logic only, with no flop of its own
     logic unused_dual;
-    assign unused_dual = any_reversed_unused_x;
+    assign unused_dual = ^{clk, rst_n, any_reversed_unused_x};
 
   end else begin : g_bad_sched
     $error("yws_oc_alloc supports one or two schedulers");
