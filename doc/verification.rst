@@ -431,3 +431,7 @@ Testbench      RTL change                                                       
 ``sched``      The scheduler takes a unit hint from the collector                 The hint input is unconnected, and the expected first issue is missing
 ``writeback``  A full write FIFO whose head writes the RAM takes a writeback      The model expects ready low on every full FIFO
 ============== ================================================================== ======================================================================
+
+The top-level run ``unit_reuse`` fails in the dual variant. It holds 14.986
+of 16 collector units on average over its window, below the floor of 15.
+The single variant holds 7.556 of 8 and passes.
