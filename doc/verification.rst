@@ -350,17 +350,17 @@ Times are wall-clock seconds on a shared machine.
 ====================== ========================================== ================ ===== ====== =======
 Proof                  Size                                       Engine           Depth Result Time, s
 ====================== ========================================== ================ ===== ====== =======
-``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   209
-``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   5
+``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   132
+``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   4
 ``oc_accept``          4 collector units                          abc pdr          none  PASS   6
-``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   4
-``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   49
-``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   82
-``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   33
-``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   57
+``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   2
+``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   40
+``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   58
+``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   25
+``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   42
 ====================== ========================================== ================ ===== ====== =======
 
-The whole run took 236 s of wall-clock time with two proofs at a time.
+The whole run took 174 s of wall-clock time with two proofs at a time.
 
 The properties are listed below by label.
 
