@@ -385,7 +385,7 @@ The table below lists every row with the result of its last recorded run.
      - bitor_to_and
      - data
      - collector
-     - pending
+     - killed
 
 4. Results
 ==========

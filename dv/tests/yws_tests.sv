@@ -1040,9 +1040,9 @@ module yws_tests
   localparam int RESET_BUSY_HOLD_LIMIT = 5_000;
   localparam int RESET_BUSY_ALIGN_LIMIT = 5_000;
 
-  bit          apb_stream_on;
-  bit          apb_stream_done;
-  longint      apb_stream_edge;
+  bit     apb_stream_on;
+  bit     apb_stream_done;
+  longint apb_stream_edge;
 
   // Reads of CTRL back to back until stopped. The read in flight when the
   // stream stops still completes.
@@ -1152,6 +1152,7 @@ module yws_tests
     yws_kernel job;
     counters_t values;
     real       held;
+    real       turnover;
     int        warps;
     warps = 3 * NUM_CU > NUM_WARPS ? NUM_WARPS : 3 * NUM_CU;
     knobs_scarce_credits(2);
@@ -1173,8 +1174,16 @@ module yws_tests
     if (values.held[0] + values.held[1] > NUM_CU * values.cycles) begin
       fail("more collector units held than exist");
     end
-    if (held < real'(NUM_CU - 1)) begin
-      fail($sformatf("only %0.3f units held on average, the units were not kept busy", held));
+    // A freed unit is offered from the next cycle, so every instruction that
+    // leaves its unit costs that unit one idle cycle. With every unit wanted,
+    // the mean held stays within one unit of the pool less that turnover.
+    turnover = real'(values.issued[0] + values.issued[1]) / real'(values.cycles);
+    if (held < real'(NUM_CU - 1) - turnover) begin
+      fail($sformatf(
+           "only %0.3f units held on average at a turnover of %0.3f per cycle, the units were not kept busy",
+           held,
+           turnover
+           ));
     end
 
     wait_kernel();
