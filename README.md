@@ -30,7 +30,7 @@ ALU, SFU and LDST pipes. Two variants are built from one source.
                   |        +----+-------+   | stack (RAM)   |
                   |             |           +------+--------+
         +---------v-------------v------------------v--------+
-        |        warp scheduler (greedy-then-oldest)        |
+        |   warp scheduler: select (S), then issue (I)      |
         +------------------------+--------------------------+
                                  | issue
         +------------------------v--------------------------+
@@ -55,9 +55,12 @@ ALU, SFU and LDST pipes. Two variants are built from one source.
   against three sources and one destination. No bit per physical register.
 - Reconvergence stack of 16 entries per warp in RAM, with the skip and merge
   rules of the specification, EXIT while divergent and precise faults.
-- Greedy-then-oldest scheduling over 48 warps, CTA barriers, launch and retire.
+- Greedy-then-oldest selection over 48 warps one cycle ahead of issue, from
+  registered state, with the issue checked again in its own cycle, so one
+  warp can issue on consecutive cycles. CTA barriers, launch and retire.
 - Register file of 64K 32-bit registers in 1,024-bit rows with warp-swizzled
-  placement, on `fakeram7_256x32` macros in synthesis.
+  placement, on `fakeram7_256x32` macros in synthesis, whose macro pins are
+  driven from registers.
 - Operand collector with oldest-first bank arbitration, read-once of repeated
   sources, in-order dispatch per warp and credit-based registered dispatch.
 - Write FIFOs where reads win a bank unless the write is urgent, release at
@@ -72,26 +75,34 @@ the design review in `doc/design_review.rst`, the protocol models in
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, GNU make and a
-C++ compiler. The test command is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+its solvers, GNU make, Python 3 and a C++ compiler. The test command is
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants-check
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both variants, `make test`
 builds and runs the unit testbenches and the top-level tests listed in
 `dv/tests/tests.list` on both variants, and `make elab` reads the whole design
 with Yosys and fails on a latch, a combinational loop or a driver conflict.
-`.ci/run` runs the test command and `make mutants-check`, which rebuilds every
-planted fault of `doc/mutants.rst` recorded as killed and fails if one
-survives, and then prints the closing count.
+`make coverage` rebuilds every test with Verilator line, branch and user
+coverage, merges the results of both variants and fails below 90 % of lines or
+branches or on a cover point that is not hit (`doc/verification.rst`, section
+6). `make formal` runs the SymbiYosys proofs of `dv/formal` (section 7).
+`make mutants-check` rebuilds every planted fault of `doc/mutants.rst`
+recorded as killed and fails if one survives. `.ci/run` runs all of these and
+prints the closing count.
 
-Three targets run outside CI. `make model` runs the Murphi protocol models with
+Five targets run outside CI. `make model` runs the Murphi protocol models with
 Rumur (Debian package `rumur`). `make mutants` reruns every planted fault and
 records the results in `doc/mutants.rst`. `make synth` synthesizes both
 variants at full size with the OpenROAD flow on ASAP7 at 2,200 ps and times
-them at the slow and fast corners.
+them at the slow and fast corners, once as mapped and once after the flow's
+port buffering and `repair_design`, still unplaced. `make pnr` runs the stock
+flow to a routed layout at a reduced size (4 warps, 2 lanes, single variant),
+and `make gls` runs the synthesized netlist of that size from unknown initial
+values in Icarus and through the `smoke` test in Verilator.
 
 ## Measured results
 
