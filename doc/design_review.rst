@@ -124,11 +124,11 @@ regression (``make test``).
      - Medium
      - Credits per pipe and a registered payload per port. Pipe inputs are
        registered before selection.
-     - ``make synth`` timing report of the single variant. Paths from the
-       credit and accept inputs end in registers with 1,397 ps of slack and
-       the dispatch outputs leave registers with 1,422 ps, at the slow corner
-       before placement. The design as a whole does not yet meet the clock
-       (README).
+     - ``make synth`` timing report of the single variant, before the
+       two-stage issue. Paths from the credit and accept inputs ended in
+       registers with 1,397 ps of slack and the dispatch outputs left
+       registers with 1,422 ps, at the slow corner before placement. The
+       current figures are in the README.
    * - DR-12
      - The workload and the random tests read registers never written, which
        the model cannot predict.

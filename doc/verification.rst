@@ -50,7 +50,7 @@ dispatch, writeback or retire.
 
 Every unit has a checker module in ``rtl/chk``, bound to the unit by a
 ``bind`` statement and compiled into every unit and top-level test. The
-checkers hold 118 labelled concurrent assertions on handshake stability, FIFO
+checkers hold 193 labelled concurrent assertions on handshake stability, FIFO
 levels, credit counts, one outstanding LDST request per collector unit, state
 transitions of the warp table, stack depth, the dependency masks and the bank
 port rules. The harness adds checks that every valid and ready output is low
@@ -420,19 +420,3 @@ The read wait bound of the collector proof leaves out cycles in which the
 bank holds an urgent write. How many such cycles a read can meet is not
 proved, because writeback pipes that keep refilling FIFOs aimed at one bank
 keep that bank urgent.
-
-The collector, scheduler and writeback unit testbenches fail on this
-revision of the RTL, and no checker assertion fires in them. Their reference
-models predate three RTL changes, listed below.
-
-============== ================================================================== ======================================================================
-Testbench      RTL change                                                         Failure
-============== ================================================================== ======================================================================
-``collector``  Units expected to free this cycle count towards the spare hint     The model expects no spare hint with one unit free
-``sched``      The scheduler takes a unit hint from the collector                 The hint input is unconnected, and the expected first issue is missing
-``writeback``  A full write FIFO whose head writes the RAM takes a writeback      The model expects ready low on every full FIFO
-============== ================================================================== ======================================================================
-
-The top-level run ``unit_reuse`` fails in the dual variant. It holds 14.986
-of 16 collector units on average over its window, below the floor of 15.
-The single variant holds 7.556 of 8 and passes.

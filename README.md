@@ -113,52 +113,84 @@ counters.
 
 | Figure                                   | Target       | Single | Dual          |
 |------------------------------------------|--------------|--------|---------------|
-| Instructions issued per cycle            | 0.85 / 1.6   | 0.889  | 1.752         |
-| Instructions issued per cycle, per port  |              | 0.889  | 0.880 / 0.872 |
-| Mean collection latency (cycles)         | at most 3.5  | 3.264  | 3.461         |
-| Mean collector units held per scheduler  |              | 7.26   | 7.35 / 7.58   |
+| Instructions issued per cycle            | 0.85 / 1.6   | 0.862  | 1.728         |
+| Instructions issued per cycle, per port  |              | 0.862  | 0.870 / 0.859 |
+| Mean collection latency (cycles)         | at most 4.5  | 4.028  | 4.380         |
+| Mean collector units held per scheduler  |              | 5.86   | 6.48 / 6.66   |
 
-The bank-free minimum collection latency is 2 cycles, so the targets allow
-3.5 cycles.
+The bank-free minimum collection latency is 3 cycles, so the targets allow 4.5
+cycles. The top-level test `collect_min` measures that minimum through the same
+counters and finds exactly 3.0 for one, two and three sources.
 
-Both variants were synthesized at full size with the flow configuration of
-`make synth` (OpenROAD flow on ASAP7, hierarchical mapping) and timed by its
-timing step before placement at 2,200 ps. The results are below.
+Both variants were synthesized at full size by `make synth` (OpenROAD flow on
+ASAP7, hierarchical mapping with the area script, the configuration that
+`make pnr` also uses) and timed at 2,200 ps with the port delays of
+`syn/constraints.sdc`. The netlist is timed twice before placement: as mapped,
+and after the flow's port buffering and `repair_design`, still without
+placement or wires. The single variant was run on the RTL of this README. The
+dual variant was run on the RTL before three later changes (the spare-unit
+hint, the decoded launch ready and the removal of the dual offer's tie rule),
+which touch only a few gates of the allocation offer and the launch port.
 
-| Figure                                  | Single        | Dual          |
-|-----------------------------------------|---------------|---------------|
-| Cells, macros included                  | 575,912       | 1,655,863     |
-| Area (um2), macros included             | 168,878       | 276,356       |
-| `fakeram7_256x32` macros                | 265           | 268           |
-| Worst setup slack, slow corner (ps)     | -1,535        | -1,588        |
-| Total negative setup slack, slow (ps)   | -14,018,677   | -20,937,526   |
-| Worst hold slack, fast corner (ps)      | +24           | +14           |
-| Latches                                 | 0             | 0             |
-| Synthesis run time (min)                | 24            | 61            |
+| Figure                                      | Single        | Dual          |
+|---------------------------------------------|---------------|---------------|
+| Cells, macros included                      | 635,826       | 1,732,522     |
+| Area (um2), macros included                 | 174,535       | 283,291       |
+| `fakeram7_256x32` macros                    | 265           | 268           |
+| Worst setup slack, slow corner, mapped (ps) | -2,086        | -402          |
+| Total negative setup slack, mapped (ps)     | -8,833,496    | -345,823      |
+| Worst setup slack, slow corner, repaired (ps) | +137        | -402          |
+| Total negative setup slack, repaired (ps)   | 0             | -318,215      |
+| Worst hold slack, fast corner, mapped (ps)  | +24           | +13           |
+| Latches                                     | 0             | 0             |
+| Synthesis run time (min)                    | 14            | 34            |
+
+As mapped, the worst paths of the single variant are single gates that drive
+a whole bank's macro address pins (a write-valid register through one inverter
+to 130 loads and one NAND2 to 64 macro pins) and the launch-ready output
+driven by a minimum-size inverter. These are electrical and are what the
+flow's buffering repairs. After the port buffers are inserted and 10 gates are resized, the single variant has no negative setup slack at the slow corner (worst +137 ps, at the register-file macro address pins), and its worst hold slack at the fast corner stays +24 ps. In the dual variant the failing paths
+after repair run from the collector units' occupancy through the held-unit
+counts and the dual offer rule into the scheduler's issue stage and on to the
+allocated unit's row registers, a logic path of about 2.6 ns.
+
+The checks of CI gave the figures below on the RTL of this README (`.ci/run`).
+
+| Check                                   | Result |
+|-----------------------------------------|--------|
+@@CHECKROWS@@
 
 ## Known issues
 
-- The 2,200 ps clock is not met after synthesis in either variant. In the dual
-  variant the worst path (-1,588 ps) runs from a pipe credit counter through
-  dispatch selection, the freeing of a collector unit, unit availability and
-  the scheduler's issue into a CTA arrival count. In the single variant the
-  worst path (-1,535 ps) runs from the launch port through warp control's
-  lookup of the named slot's state and into the fetch arbiter of the
-  instruction buffer, and the total negative slack shows that many other
-  endpoints fail too. In the single variant the worst slack by register group
-  is -1,535 ps at the instruction buffer's fetch PCs, -1,432 ps at its slot
-  PCs, -1,369 ps at the register-file macro inputs (bank arbiter to RAM
-  address), -985 ps at the barrier arrival counts and -899 ps at the
-  scoreboard dependency masks. The netlist is timed before placement and
-  buffer repair, with area-oriented mapping. No RTL change for timing has been
-  made yet.
-- Line and branch coverage (`make coverage`), the SymbiYosys proofs
-  (`make formal`) and layout (`make pnr`) are not yet built, so no coverage,
-  proof or layout figure is claimed.
-- The synthesized netlist has not been run from unknown initial values in
-  Icarus.
-- The dual variant's mean collection latency (3.461 cycles) is within 0.04
-  cycles of its limit.
+- The 2,200 ps clock is met by the single variant only after the flow's port
+  buffering and `repair_design` (worst setup slack +137 ps), and as mapped it
+  misses by 2,086 ps at unbuffered high-fanout nets. The dual variant misses by
+  402 ps even after that repair (total -318,215 ps), on the path from collector
+  occupancy through the held-unit counts and the offer rule into the issue
+  stage and the allocated unit's row registers. Two attempts were made: the
+  split of selection and issue with registered register-file, launch, fetch
+  response and barrier inputs, and then the decoded launch ready with the
+  buffered timing step in `make synth`. The figures are in the synthesis table
+  above. The next RTL step is to keep the held counts, or the offer itself, in
+  registers updated from the previous cycle's allocations and frees. No netlist
+  has been placed at full size, so wire delays are not in any figure.
+- `make pnr` has been run only on the RTL before the two-stage issue, as a
+  trial of the flow at 4 warps and 2 lanes (60,166 cells, 19 macros). It was
+  placed (worst setup slack -55 ps at the slow corner after placement) and its
+  clock tree built, and detailed routing was stopped by the machine's memory
+  limit (18.8 GB at 20 % of the first pass), so there is no routed figure. A
+  smaller configuration or a unit-by-unit layout is needed here.
+- `make gls` passed (reset from unknown values in Icarus with every control
+  output known, and `smoke` on the netlist in Verilator) on the netlist of that
+  same trial, not on the current RTL.
+- The single variant's rate (0.862) is within 0.012 of its target and the dual
+  variant's mean collection latency (4.380 cycles) within 0.12 cycles of its
+  limit.
+- Three proofs are bounded (scoreboard issue at depth 10, writeback at 20,
+  collector at 12), most proofs run at 2 warps, and the collector's read-wait
+  bound leaves out cycles in which the bank holds an urgent write, because
+  writeback pipes that keep refilling FIFOs aimed at one bank keep it urgent.
+  How long a read can wait behind urgent writes is not proved.
 - A redirect toggles a one-bit fetch epoch. This is enough only because a warp
   cannot be redirected again before every older response has returned, which
   the instruction-buffer checker asserts (`a_restart_no_stale`).
