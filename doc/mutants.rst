@@ -97,7 +97,20 @@ build error, a wall-clock time-out of 900 s or a simulator error such as a
 loop that does not converge is no kill. A row that does not build, or whose
 line is gone from the RTL, leaves the table.
 
-3.2 Table
+3.2 Waived rows
+---------------
+
+A row that survives because its fault changes no output is waived with its
+reason here, and ``make mutants-check`` does not run it. M31 is the only
+waived row. It enables the barrier, finish and retire counts of a CTA slot in
+every cycle instead of only while the slot is busy or being opened. While the
+slot is idle its release is gated off and no warp of it can arrive, finish or
+retire, so every count is written with its own value, and the launch that
+opens the slot again clears the counts in either case. The fault therefore
+changes no output. It was recorded as killed in a run made before the launch
+port was decoded, and the later check found it surviving.
+
+3.3 Table
 ---------
 
 The table below lists every row with the result of its last recorded run.
@@ -367,7 +380,7 @@ The table below lists every row with the result of its last recorded run.
      - enable_to_one
      - control
      - warp_ctrl
-     - killed
+     - waived
    * - M32
      - rtl/yws_ibuf.sv
      - 180

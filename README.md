@@ -113,10 +113,10 @@ counters.
 
 | Figure                                   | Target       | Single | Dual          |
 |------------------------------------------|--------------|--------|---------------|
-| Instructions issued per cycle            | 0.85 / 1.6   | 0.862  | 1.728         |
-| Instructions issued per cycle, per port  |              | 0.862  | 0.870 / 0.859 |
-| Mean collection latency (cycles)         | at most 4.5  | 4.028  | 4.380         |
-| Mean collector units held per scheduler  |              | 5.86   | 6.48 / 6.66   |
+| Instructions issued per cycle            | 0.85 / 1.6   | 0.862  | 1.696         |
+| Instructions issued per cycle, per port  |              | 0.862  | 0.854 / 0.842 |
+| Mean collection latency (cycles)         | at most 4.5  | 4.028  | 4.212         |
+| Mean collector units held per scheduler  |              | 5.86   | 5.93 / 6.14   |
 
 The bank-free minimum collection latency is 3 cycles, so the targets allow 4.5
 cycles. The top-level test `collect_min` measures that minimum through the same
@@ -183,8 +183,8 @@ The checks of CI gave the figures below on the RTL of this README (`.ci/run`).
 - `make gls` passed (reset from unknown values in Icarus with every control
   output known, and `smoke` on the netlist in Verilator) on the netlist of that
   same trial, not on the current RTL.
-- The single variant's rate (0.862) is within 0.012 of its target and the dual
-  variant's mean collection latency (4.380 cycles) within 0.12 cycles of its
+- The single variant's rate (0.862) is within 0.012 of its target, and the dual
+  variant's mean collection latency (4.212 cycles) within 0.29 cycles of its
   limit.
 - Three proofs are bounded (scoreboard issue at depth 10, writeback at 20,
   collector at 12), most proofs run at 2 warps, and the collector's read-wait
