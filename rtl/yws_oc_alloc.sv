@@ -40,13 +40,13 @@ module yws_oc_alloc
   localparam int BANK_W = $clog2(NUM_BANKS);
   localparam row_t ROW_MASK = row_t'(BANK_ROWS - 1);
   localparam logic [NUM_BANKS-1:0] BANK_ONE = 1;
-  localparam lane_count_t HELD_CAP = lane_count_t'(unsigned'(MAX_CU_PER_SCHED_DUAL));
-  localparam lane_count_t COUNT_ONE = 1;
-  localparam lane_count_t COUNT_TWO = 2;
-  localparam lane_count_t COUNT_THREE = 3;
+  localparam unit_count_t HELD_CAP = unit_count_t'(unsigned'(MAX_CU_PER_SCHED_DUAL));
+  localparam unit_count_t COUNT_ONE = 1;
+  localparam unit_count_t COUNT_TWO = 2;
+  localparam unit_count_t COUNT_THREE = 3;
 
-  if (NUM_CU > NUM_LANES) begin : g_bad_units
-    $error("yws_oc_alloc counts units with the lane population count");
+  if (NUM_CU > UNIT_SPACE) begin : g_bad_units
+    $error("yws_oc_alloc counts at most %0d units", UNIT_SPACE);
   end
 
   // ==========================================================================
@@ -64,7 +64,7 @@ module yws_oc_alloc
   logic                     any_free_x;
   logic                     multi_free_x;
   logic                     any_reversed_unused_x;
-  lane_count_t              free_count_x;
+  unit_count_t              free_count_x;
 
   assign free_x = ~unit_valid_x;
 
@@ -91,7 +91,7 @@ module yws_oc_alloc
       .set_any_x    (any_reversed_unused_x)
   );
 
-  assign free_count_x = popcount(mask_t'(free_x));
+  assign free_count_x = unit_count(UNIT_SPACE'(free_x));
   assign multi_free_x = free_count_x >= COUNT_TWO;
 
   // A unit expected to free this cycle is counted by the scheduler hints only
@@ -103,7 +103,7 @@ module yws_oc_alloc
   // Units held per scheduler
   // ==========================================================================
 
-  lane_count_t [NUM_SCHED-1:0] held_x;
+  unit_count_t [NUM_SCHED-1:0] held_x;
 
   always_comb begin
     for (int p = 0; p < NUM_SCHED; p++) begin
@@ -111,7 +111,7 @@ module yws_oc_alloc
       for (int u = 0; u < NUM_CU; u++) begin
         owned[u] = unit_valid_x[u] & unit_port_x[u][p];
       end
-      held_x[p]       = popcount(mask_t'(owned));
+      held_x[p]       = unit_count(UNIT_SPACE'(owned));
       alloc_held_x[p] = 5'(held_x[p]);
     end
   end
@@ -163,14 +163,14 @@ module yws_oc_alloc
       localparam int Q = 1 - p;
 
       logic        other_x;
-      lane_count_t held_next_x;
-      lane_count_t other_next_x;
-      lane_count_t need_one_x;
-      lane_count_t need_two_x;
+      unit_count_t held_next_x;
+      unit_count_t other_next_x;
+      unit_count_t need_one_x;
+      unit_count_t need_two_x;
 
       assign other_x = oc_sch_cu_available_i[Q];
       assign held_next_x = held_x[p] + COUNT_ONE;
-      assign other_next_x = held_x[Q] + lane_count_t'(other_x);
+      assign other_next_x = held_x[Q] + unit_count_t'(other_x);
       assign need_one_x = other_x ? COUNT_THREE : COUNT_TWO;
       assign need_two_x = need_one_x + COUNT_ONE;
 

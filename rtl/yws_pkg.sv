@@ -43,6 +43,8 @@ package yws_pkg;
   localparam int URGENT_WAIT = 8;
   localparam int NUM_PIPES = 3;
   localparam int MAX_CU_PER_SCHED_DUAL = 12;
+  localparam int UNIT_SPACE = 16;
+  localparam int UNIT_COUNT_W = 5;
 
   localparam logic [PC_W-1:0] RPC_BASE = '1;
 
@@ -61,6 +63,7 @@ package yws_pkg;
   typedef logic [CTA_W-1:0] cta_t;
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [FETCH_TAG_W-1:0] fetch_tag_t;
+  typedef logic [UNIT_COUNT_W-1:0] unit_count_t;
 
   typedef logic [NUM_LANES-1:0][DATA_W-1:0] row_data_t;
 
@@ -221,6 +224,19 @@ package yws_pkg;
       sum[NUM_LANES+lane] = lane_count_t'(mask[lane]);
     end
     for (int node = NUM_LANES - 1; node >= 1; node--) begin
+      sum[node] = sum[2*node] + sum[2*node+1];
+    end
+    return sum[1];
+  endfunction
+
+  // Count of up to 16 collector units, banks or events, independent of the
+  // lane count so that a reduced build keeps its unit counts
+  function automatic unit_count_t unit_count(input logic [UNIT_SPACE-1:0] bits);
+    unit_count_t sum[2*UNIT_SPACE];
+    for (int bit_index = 0; bit_index < UNIT_SPACE; bit_index++) begin
+      sum[UNIT_SPACE+bit_index] = unit_count_t'(bits[bit_index]);
+    end
+    for (int node = UNIT_SPACE - 1; node >= 1; node--) begin
       sum[node] = sum[2*node] + sum[2*node+1];
     end
     return sum[1];
