@@ -237,16 +237,12 @@ so the checker port lists stay as they are.
 6.5 Results
 -----------
 
-The figures below were measured by ``make coverage`` on commit ``7af636c``,
-the RTL re-pipelined for the 2,200 ps clock. Of the nine unit testbenches and
-the 85 top-level runs of ``dv/tests/tests.list``, 88 passed and were merged.
-The collector, scheduler and writeback unit testbenches, the two known
-failures of ``issue_back_to_back`` and the dual ``unit_reuse`` run failed and
-were left out, so the target failed. No checker assertion fired in any run.
-The package, ``yws_lowest_set``, ``yws_regfile``, ``yws_single`` and
-``yws_dual`` carry no point, because they hold only declarations, continuous
-assignments and instances, and are left out of the table. Hits and points are
-given after the exclusions of section 6.3.
+The figures below were measured by ``make coverage`` inside ``.ci/run`` on
+commit ``a110624``, with the RTL re-pipelined for the 2,200 ps clock. All nine
+unit testbenches and all 87 top-level runs of ``dv/tests/tests.list`` passed
+and their 96 data files were merged. Files that hold only declarations,
+continuous assignments and instances carry no point and are left out of the
+table. Hits and points are given after the exclusions of section 6.3.
 
 ================== ========= ===== ========= =====
 File                   Lines     %  Branches     %
@@ -259,54 +255,31 @@ yws_ibuf.sv          33 / 33 100.0   38 / 38 100.0
 yws_scoreboard.sv    27 / 27 100.0   22 / 22 100.0
 yws_stack.sv         41 / 41 100.0   51 / 52  98.1
 yws_sched.sv         18 / 18 100.0   22 / 22 100.0
-yws_warp_ctrl.sv     44 / 44 100.0   50 / 50 100.0
-yws_oc_alloc.sv      14 / 14 100.0     6 / 8  75.0
+yws_warp_ctrl.sv     47 / 47 100.0   50 / 50 100.0
+yws_oc_alloc.sv      12 / 12 100.0     2 / 2 100.0
 yws_oc_units.sv      29 / 29 100.0   32 / 32 100.0
 yws_oc_bank_arb.sv   23 / 23 100.0     4 / 4 100.0
 yws_oc_xbar.sv         3 / 3 100.0     2 / 2 100.0
 yws_oc_credit.sv       3 / 3 100.0     6 / 6 100.0
 yws_oc_accept.sv     13 / 13 100.0   14 / 14 100.0
 yws_oc_dispatch.sv   13 / 13 100.0   12 / 12 100.0
-yws_collector.sv     20 / 20 100.0     6 / 8  75.0
+yws_collector.sv     20 / 20 100.0     8 / 8 100.0
 yws_rf_bank.sv          none           2 / 2 100.0
 yws_writeback.sv     15 / 15 100.0   24 / 24 100.0
 yws_csr.sv           33 / 33 100.0   31 / 32  96.9
 yws_top.sv             3 / 3 100.0      none
-Total              345 / 345 100.0 340 / 346  98.3
+Total              346 / 346 100.0 338 / 340  99.4
 ================== ========= ===== ========= =====
 
-Both targets are met. The six branch points that were not hit are listed
-below.
+Both targets are met and all 23 cover points are hit. The two branch points
+that were not hit are listed below. Neither is excluded.
 
 ===================== ==== =============================== ====================================================================
 File                  Line Point                           Reason
 ===================== ==== =============================== ====================================================================
 ``yws_csr.sv``        319  Fault count saturated           Needs more than four billion faulted warps
 ``yws_stack.sv``      424  Path entry alone at depth 0     Needs a branch whose reconvergence PC is the reserved 0xFFFF_FFFF
-``yws_collector.sv``  437  Accept-none error code          No top-level run reaches it, and the collector unit testbench failed
-``yws_collector.sv``  450  Error log enable                No top-level run reaches it, and the collector unit testbench failed
-``yws_oc_alloc.sv``   156  Tie turn step                   Not reachable with an even unit count, see below
-``yws_oc_alloc.sv``   161  Tie turn register enable        Not reachable with an even unit count, see below
 ===================== ==== =============================== ====================================================================
-
-The tie turn of the dual allocator steps when exactly one unit is free and
-both schedulers hold the same number of units. Units are now offered from
-registered state, where a free unit is one that is not valid, so the units
-held add up to ``NUM_CU - 1``, which is odd in the dual variant. The step
-therefore cannot occur. The two points are not excluded.
-
-Four cover points are not hit: ``c_perr_accept_none``, ``c_perr_credit_over``,
-``c_perr_wb_free_entry`` and ``cg_reset_busy``. No top-level run reaches
-the first three. They are left to the collector and writeback unit
-testbenches, which failed and wrote no coverage data. No test asserts reset
-while launch, retire, fetch, dispatch, accept, writeback and APB are all
-busy, so ``cg_reset_busy`` is not hit either.
-
-``make -j2 coverage JOBS=3`` took 906 s of wall time on a shared eight-core
-machine. The top-level builds compile their setup code, which holds the
-table of some 30,000 coverage points, at ``-O0`` and split into small
-functions, because at ``-O1`` that one file alone took gcc more than 20
-minutes. No test is left out of the coverage run.
 
 7. Formal Proofs
 ================

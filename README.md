@@ -154,11 +154,21 @@ after repair run from the collector units' occupancy through the held-unit
 counts and the dual offer rule into the scheduler's issue stage and on to the
 allocated unit's row registers, a logic path of about 2.6 ns.
 
-The checks of CI gave the figures below on the RTL of this README (`.ci/run`).
+`.ci/run` gave the figures below on commit `a110624`, which differs from this
+README's RTL only in the unit count of the collector's offer and counters and
+in the mutant waiver. That run counted 140 passed and 1 failed, the failure
+being mutant M31, which changes no output and has been waived since
+(`doc/mutants.rst`, section 3.2).
 
-| Check                                   | Result |
-|-----------------------------------------|--------|
-@@CHECKROWS@@
+| Check                                          | Result                                   |
+|------------------------------------------------|------------------------------------------|
+| `make lint`, `make elab`, both variants        | 4 of 4 passed                            |
+| `make test`, 9 unit and 87 top-level runs      | 96 passed, 0 failed                      |
+| `make coverage`, lines                         | 100.0 % (346 of 346), target 90 %        |
+| `make coverage`, branches                      | 99.4 % (338 of 340), target 90 %         |
+| `make coverage`, cover points                  | 23 of 23 hit                             |
+| `make formal`, SymbiYosys proofs               | 8 of 8 proved (3 bounded, depths 10 to 20) |
+| `make mutants-check`, planted faults           | 29 killed, M31 waived                    |
 
 ## Known issues
 
