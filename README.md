@@ -190,9 +190,15 @@ being mutant M31, which changes no output and has been waived since
   clock tree built, and detailed routing was stopped by the machine's memory
   limit (18.8 GB at 20 % of the first pass), so there is no routed figure. A
   smaller configuration or a unit-by-unit layout is needed here.
-- `make gls` passed (reset from unknown values in Icarus with every control
-  output known, and `smoke` on the netlist in Verilator) on the netlist of that
-  same trial, not on the current RTL.
+- `make gls` fails on the current RTL. On its reduced build (4 warps, 2 lanes)
+  the synthesized netlist leaves reset from unknown values in Icarus with every
+  control output known, and the RTL `smoke` test at that size passes, but the
+  netlist `smoke` run in Verilator stops at cycle 66,500 with a wrong operand
+  (warp 1, PC 20003, source 0 reads 0 where the model expects 1). The cause has
+  not been found. A race between
+  the RAM model and the flop models in a zero-delay run, now that the macro
+  pins are driven straight from flops, is suspected and not shown. On the RTL
+  before the two-stage issue the same target passed.
 - The single variant's rate (0.862) is within 0.012 of its target, and the dual
   variant's mean collection latency (4.212 cycles) within 0.29 cycles of its
   limit.
