@@ -147,12 +147,14 @@ which touch only a few gates of the allocation offer and the launch port.
 
 As mapped, the worst paths of the single variant are single gates that drive
 a whole bank's macro address pins (a write-valid register through one inverter
-to 130 loads and one NAND2 to 64 macro pins) and the launch-ready output
-driven by a minimum-size inverter. These are electrical and are what the
-flow's buffering repairs. After the port buffers are inserted and 10 gates are resized, the single variant has no negative setup slack at the slow corner (worst +137 ps, at the register-file macro address pins), and its worst hold slack at the fast corner stays +24 ps. In the dual variant the failing paths
-after repair run from the collector units' occupancy through the held-unit
-counts and the dual offer rule into the scheduler's issue stage and on to the
-allocated unit's row registers, a logic path of about 2.6 ns.
+to 130 loads, and one NAND2 to 64 macro pins). These are electrical, and they
+are what the flow's buffering repairs. After the port buffers are inserted and
+10 gates are resized, the single variant has no negative setup slack at the
+slow corner (worst +137 ps, at the register-file macro address pins), and its
+worst hold slack at the fast corner stays +24 ps. In the dual variant the
+failing paths after repair run from the collector units' occupancy through
+the held-unit counts and the dual offer rule into the scheduler's issue stage
+and on to the allocated unit's row registers, a logic path of about 2.6 ns.
 
 `.ci/run` gave the figures below on commit `a110624`, which differs from this
 README's RTL only in the unit count of the collector's offer and counters and
