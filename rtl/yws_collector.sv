@@ -389,19 +389,9 @@ module yws_collector
   logic [4:0] conflict_x;
   logic [4:0] conflict_q;
 
-  // Counts of at most 16 events fit the five-bit counter inputs
-  /* verilator lint_off UNUSEDSIGNAL */
-  unit_count_t collecting_count_x;
-  unit_count_t collected_count_x;
-  unit_count_t conflict_count_x;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign collecting_count_x = unit_count(UNIT_SPACE'(unit_collecting_x));
-  assign collected_count_x  = unit_count(UNIT_SPACE'(unit_collected_x));
-  assign conflict_count_x   = unit_count(UNIT_SPACE'(arb_conflict_c1));
-  assign collecting_x       = 5'(collecting_count_x);
-  assign collected_x        = 5'(collected_count_x);
-  assign conflict_x         = 5'(conflict_count_x);
+  assign collecting_x = unit_count(UNIT_SPACE'(unit_collecting_x));
+  assign collected_x  = unit_count(UNIT_SPACE'(unit_collected_x));
+  assign conflict_x   = unit_count(UNIT_SPACE'(arb_conflict_c1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

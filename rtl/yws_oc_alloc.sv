@@ -124,12 +124,12 @@ module yws_oc_alloc
 
     assign oc_sch_cu_available_i[0] = any_free_x;
     assign oc_sch_cu_hint_i[0]      = any_free_x | leaving_x;
-    assign oc_sch_cu_spare_i[0]     = free_count_x >= COUNT_TWO;
+    assign oc_sch_cu_spare_i[0]     = multi_free_x;
     assign alloc_unit_x[0]          = lowest_x & {NUM_CU{sch_oc_alloc_valid_i[0] & any_free_x}};
 
     // No contested unit in the single variant
     logic unused_single;
-    assign unused_single = ^{clk, rst_n, highest_x, multi_free_x, any_reversed_unused_x};
+    assign unused_single = ^{clk, rst_n, highest_x, any_reversed_unused_x};
 
   end else if (NUM_SCHED == 2) begin : g_dual
 
