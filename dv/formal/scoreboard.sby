@@ -3,9 +3,8 @@ release
 issue
 
 [options]
-release: mode prove
-issue: mode bmc
-issue: depth 10
+mode prove
+issue: depth 3
 
 [engines]
 release: abc pdr

@@ -214,6 +214,10 @@ module yws_fv_scoreboard
   logic issue_hazard;
   logic entry_mismatch;
   logic lanes_mismatch;
+  logic reg_mismatch;
+  logic fields_mismatch;
+  logic cross_mismatch;
+  logic dep_missing;
 
   function automatic logic uses(input fields_t fields, input reg_t register);
     logic hit;
@@ -224,10 +228,28 @@ module yws_fv_scoreboard
     return hit;
   endfunction
 
+  // Slot fields as the unit stores them
+  fields_t [LW-1:0][SLOTS-1:0] stored_fields;
+
   always_comb begin
-    issue_hazard   = 1'b0;
-    entry_mismatch = 1'b0;
-    lanes_mismatch = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        stored_fields[w][s].dst_valid = dut.flags_q[w][s].dst_valid;
+        stored_fields[w][s].src_valid = dut.flags_q[w][s].src_valid;
+        stored_fields[w][s].dst       = dut.regs_q[w][s].dst;
+        stored_fields[w][s].src       = dut.regs_q[w][s].src;
+      end
+    end
+  end
+
+  always_comb begin
+    issue_hazard    = 1'b0;
+    entry_mismatch  = 1'b0;
+    lanes_mismatch  = 1'b0;
+    reg_mismatch    = 1'b0;
+    fields_mismatch = 1'b0;
+    cross_mismatch  = 1'b0;
+    dep_missing     = 1'b0;
     for (int w = 0; w < LW; w++) begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         if (sch_sb_issue_valid_i && (int'(sch_sb_issue_warp_i) == w) &&
@@ -236,17 +258,32 @@ module yws_fv_scoreboard
         end
         entry_mismatch |= dut.entry_valid_q[w][e] != (remaining_q[w][e] != '0);
         lanes_mismatch |= dut.entry_valid_q[w][e] && (dut.entry_lanes_q[w][e] != remaining_q[w][e]);
+        reg_mismatch |= (remaining_q[w][e] != '0) && (dut.entry_reg_q[w][e] != pending_reg_q[w][e]);
+        for (int s = 0; s < SLOTS; s++) begin
+          dep_missing |= slot_full_q[w][s] && dut.entry_valid_q[w][e] &&
+              uses(stored_fields[w][s], dut.entry_reg_q[w][e]) && !dut.dep_q[w][s][e];
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        fields_mismatch |= slot_full_q[w][s] && (stored_fields[w][s] != slot_fields_q[w][s]);
+        cross_mismatch |= dut.cross_q[w][s] != (stored_fields[w][s].dst_valid &&
+            uses(stored_fields[w][1-s], stored_fields[w][s].dst));
       end
     end
   end
 
+  // The issue proof is by induction. The last four assertions strengthen it
+  // and hold on their own.
   always_comb begin
     if (rst_n) begin
-`ifdef YWS_FV_ISSUE
-      a_fv_sb_issue_clear : assert (!issue_hazard);
-`else
       a_fv_sb_release_once : assert (!entry_mismatch);
       a_fv_sb_lane_count : assert (!lanes_mismatch);
+`ifdef YWS_FV_ISSUE
+      a_fv_sb_issue_clear : assert (!issue_hazard);
+      a_fv_sb_entry_reg : assert (!reg_mismatch);
+      a_fv_sb_slot_fields : assert (!fields_mismatch);
+      a_fv_sb_cross : assert (!cross_mismatch);
+      a_fv_sb_dep_cover : assert (!dep_missing);
 `endif
     end
   end

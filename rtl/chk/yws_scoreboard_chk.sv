@@ -29,6 +29,8 @@ module yws_scoreboard_chk
     input release_t    [NUM_BANKS-1:0]                                   wb_sb_release_w,
     input logic        [       LW-1:0][PWT_ENTRIES-1:0]                  entry_valid_q,
     input lane_count_t [       LW-1:0][PWT_ENTRIES-1:0]                  entry_lanes_q,
+    input reg_t        [       LW-1:0][PWT_ENTRIES-1:0]                  entry_reg_q,
+    input logic        [       LW-1:0][      SLOTS-1:0]                  cross_q,
     input logic        [       LW-1:0][      SLOTS-1:0][PWT_ENTRIES-1:0] dep_q,
     input logic        [       LW-1:0][      SLOTS-1:0][    FLAGS_W-1:0] flags_q,
     input logic        [       LW-1:0][      SLOTS-1:0][     REGS_W-1:0] regs_q
@@ -190,6 +192,10 @@ module yws_scoreboard_chk
   logic                                   twin_hazard;
   logic                                   twin_entry_wrong;
   logic                                   twin_lanes_wrong;
+  logic                                   twin_reg_wrong;
+  logic                                   twin_fields_wrong;
+  logic                                   twin_cross_wrong;
+  logic                                   twin_dep_missing;
 
   assign twin_fill.dst_valid = yws_scoreboard.ib_sb_fill_uop_r.dst_valid;
   assign twin_fill.dst       = yws_scoreboard.ib_sb_fill_uop_r.dst;
@@ -250,16 +256,66 @@ module yws_scoreboard_chk
     end
   end
 
+  // Slots filled and not yet issued
+  logic [LW-1:0][SLOTS-1:0] twin_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_full_q <= '0;
+    end else begin
+      for (int w = 0; w < LW; w++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (yws_scoreboard.ib_sb_fill_valid_r &&
+              (int'(index_t'(yws_scoreboard.ib_sb_fill_warp_r)) == w) &&
+              (int'(yws_scoreboard.ib_sb_fill_slot_r) == s)) begin
+            twin_full_q[w][s] <= 1'b1;
+          end else if (sch_sb_issue_valid_i && (int'(issue_index_i) == w) &&
+                       (int'(sch_sb_issue_slot_i) == s)) begin
+            twin_full_q[w][s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot fields as the unit stores them
+  twin_fields_t [LW-1:0][SLOTS-1:0] twin_stored;
+
   always_comb begin
-    twin_hazard      = 1'b0;
-    twin_entry_wrong = 1'b0;
-    twin_lanes_wrong = 1'b0;
+    for (int w = 0; w < LW; w++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        twin_stored[w][s].dst_valid = flags_q[w][s][FLAGS_W-1];
+        twin_stored[w][s].src_valid = flags_q[w][s][NUM_SRC-1:0];
+        twin_stored[w][s].dst       = regs_q[w][s][REGS_W-1-:REG_W];
+        twin_stored[w][s].src       = regs_q[w][s][REG_W*NUM_SRC-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    twin_hazard       = 1'b0;
+    twin_entry_wrong  = 1'b0;
+    twin_lanes_wrong  = 1'b0;
+    twin_reg_wrong    = 1'b0;
+    twin_fields_wrong = 1'b0;
+    twin_cross_wrong  = 1'b0;
+    twin_dep_missing  = 1'b0;
     for (int w = 0; w < LW; w++) begin
       for (int e = 0; e < PWT_ENTRIES; e++) begin
         twin_hazard |= sch_sb_issue_valid_i && (int'(issue_index_i) == w) &&
             (twin_remaining_q[w][e] != '0) && twin_uses(twin_issue, twin_reg_q[w][e]);
         twin_entry_wrong |= entry_valid_q[w][e] != (twin_remaining_q[w][e] != '0);
         twin_lanes_wrong |= entry_valid_q[w][e] && (entry_lanes_q[w][e] != twin_remaining_q[w][e]);
+        twin_reg_wrong |= (twin_remaining_q[w][e] != '0) && (entry_reg_q[w][e] != twin_reg_q[w][e]);
+        for (int s = 0; s < SLOTS; s++) begin
+          twin_dep_missing |= twin_full_q[w][s] && entry_valid_q[w][e] &&
+              twin_uses(twin_stored[w][s], entry_reg_q[w][e]) && !dep_q[w][s][e];
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        twin_fields_wrong |= twin_full_q[w][s] && (twin_stored[w][s] != twin_fields_q[w][s]);
+        twin_cross_wrong |= cross_q[w][s] != (twin_stored[w][s].dst_valid &&
+            twin_uses(twin_stored[w][1-s], twin_stored[w][s].dst));
       end
     end
   end
@@ -275,6 +331,23 @@ module yws_scoreboard_chk
   a_fv_sb_lane_count :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_lanes_wrong)
   else $error("scoreboard: entry lane count differs from the lanes owed");
+
+  // Invariants that carry the issue proof by induction
+  a_fv_sb_entry_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_reg_wrong)
+  else $error("scoreboard: pending entry holds another register than was allocated");
+
+  a_fv_sb_slot_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_fields_wrong)
+  else $error("scoreboard: stored slot fields differ from the fill");
+
+  a_fv_sb_cross :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_cross_wrong)
+  else $error("scoreboard: cross flag differs from the stored slot fields");
+
+  a_fv_sb_dep_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_dep_missing)
+  else $error("scoreboard: filled slot uses a pending register outside its dependency mask");
 
 endmodule
 
