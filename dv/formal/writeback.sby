@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 20
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -DYWS_NUM_WARPS=2 -DYWS_NUM_LANES=4 yws_pkg.sv yws_lowest_set.sv yws_fifo.sv yws_writeback.sv yws_fv_writeback.sv --top yws_fv_writeback
