@@ -286,105 +286,176 @@ File                  Line Point                           Reason
 
 The proofs run under SymbiYosys (``make formal``) on each unit built at a
 reduced size, with ``YWS_NUM_LANES`` set to 4 and ``YWS_NUM_WARPS`` set to 2.
-Each harness in ``dv/formal`` drives the unit's ports with constrained free
-inputs and states its properties as immediate assertions. Every property
-also exists as a concurrent assertion with the same label in the unit's bound
-checker, where it runs at full size in every unit and top-level test. An
-unbounded proof uses ``abc pdr``. A bounded proof uses ``smtbmc`` and holds
-only up to its stated depth in cycles from reset. A failed, undecided or
-timed-out proof fails the run, and each proof counts once in the CI total.
-The runner allows 540 s per proof and runs two proofs at a time.
+Each harness in ``dv/formal`` resets the unit in its first cycle, drives the
+unit's ports with constrained free inputs and states its properties as
+immediate assertions. Every property also exists as a concurrent assertion
+with the same label in the unit's bound checker, where it runs at full size
+in every unit and top-level test.
+
+7.1 Method
+----------
+
+Three engines are used. ``abc pdr`` decides a property for every reachable
+state. ``smtbmc`` in prove mode uses k-induction. Its base case checks every
+assertion from reset up to the stated depth, and its induction step shows
+that any run of that many cycles in which every assertion holds is followed
+by a cycle in which they still hold, so the result also covers every
+reachable state. ``smtbmc`` in bmc mode checks only the cycles from reset up
+to the stated depth, and a proof run that way holds for those cycles only. A
+failed, undecided or timed-out proof fails the run, and each proof counts once
+in the CI total. The runner allows 540 s per proof and runs two proofs at a
+time.
+
+The scoreboard issue property is not inductive on its own, because the
+induction step may start in an unreachable state whose dependency mask misses
+a pending register. The issue proof therefore also asserts the two release
+properties and four invariants of the unit (``a_fv_sb_entry_reg``,
+``a_fv_sb_slot_fields``, ``a_fv_sb_cross`` and ``a_fv_sb_dep_cover`` in
+section 7.4). With all of them the induction succeeds at depth 1, and the proof
+runs at depth 3. The invariants are checked in simulation as well, like every
+other property.
 
 The stack proof replaces the RAM wrapper with a model that keeps one
 symbolic word and returns free data for every other address, so the stack
 logic is proved for any contents of the words it does not watch. The FIFO,
 accept and collector proofs follow one freely chosen entry, unit or lane.
-The harness inputs are constrained to the rules that the units' checkers
-assert on their inputs, for example one stack event per warp
-(``a_one_event_per_warp``), no branch or pop grant starting with an issue
-event of the same warp (``a_one_start_per_warp``), barrier arrivals that
-name an existing warp (``a_bar_warp_range``), barrier arrivals and warp
-ends from ACTIVE warps only, and reject masks inside the request mask.
 
 The proofs follow the two-cycle register-file pipeline. The collector
 registers its bank grant at the end of C1 and drives the RAM pins in C2, and
 the writeback chooses its write in C1 and writes the RAM, pops the FIFO and
 releases the scoreboard entry in C2. Every access to a bank port is
-therefore counted in C2. The collector proof takes the C2 write of each
-bank as a free input that follows the writeback rule, a write only on a
-bank that was urgent or not granted to a read in C1 (``a_read_grant_blocks_write``
-in the writeback checker). A write FIFO that is full takes a writeback in
-the cycle its head writes the RAM, and a writeback for a free pending-write
-entry is queued and leaves without a write, which the tracked-write
-property checks as well.
+therefore counted in C2. A write FIFO that is full takes a writeback in the
+cycle its head writes the RAM, and a writeback for a free pending-write entry
+is queued and leaves without a write, which the tracked-write property checks
+as well.
+
+7.2 Assumptions
+---------------
+
+Each harness constrains its inputs to the rules below, which the neighbouring
+units follow. Every harness also assumes that the warp, entry, CTA and FIFO
+numbers it is given lie below their counts at the proof size. No other
+assumption is made. Both scoreboard proofs use one harness.
+
+====================== ====================================================================================================================
+Proof                  Assumptions
+====================== ====================================================================================================================
+``stack``              A warp with an event, branch or pop grant outstanding starts no other and raises no pop request
+                       (``a_one_event_per_warp``). No branch or pop grant starts in the cycle of an issue event of the same warp
+                       (``a_one_start_per_warp``). A warp is launched only with nothing outstanding or starting. Taken lanes lie
+                       within the active lanes, and a branch or event not yet accepted is held with its payload. The watched RAM
+                       word lies inside the stack.
+``fifo``               No push into a full FIFO unless its head is popped in that cycle, and no pop of an empty FIFO.
+``oc_accept``          A push names exactly one unit, and a unit has at most one request outstanding.
+``scoreboard_*``       A fill goes to an empty slot, and an issue comes from a filled slot whose dependency mask is clear. An issue
+                       carries 1 to 4 lanes and allocates only while the warp has a free entry. A release names a pending entry
+                       with a nonzero lane count no larger than the lanes still owed (``a_release_underflow``), and no two release
+                       ports name one entry in a cycle (``a_release_distinct``).
+``writeback``          The collector grants no read on a bank whose write is urgent, which the collector proof states in
+                       ``a_fv_oc_bank_port``.
+``warp_ctrl``          Barrier arrivals and warp ends come from ACTIVE warps only, never both for one warp in a cycle. A CTA has 1
+                       to 2 warps, keeps its size while it is open and launches no more warps than that.
+``collector``          An allocation comes only while a unit is available, with a nonempty lane mask and a unit other than CTRL.
+                       The LDST pipe holds fewer than 4 requests and answers the oldest, with a reject mask inside its request
+                       mask. A bank is written in C2 only if it was urgent or had no read grant in C1
+                       (``a_read_grant_blocks_write``). Credits are returned freely, without the limit of 31 held credits.
+====================== ====================================================================================================================
+
+The limit of 4 LDST requests never binds. With 2 collector units the pipe holds
+at most 2, which ``abc pdr`` proves when the limit is removed.
+
+7.3 Results
+-----------
 
 The proofs, their sizes and the results of the last run are listed below.
-Times are wall-clock seconds on a shared machine.
+Times are wall-clock seconds on a shared machine, measured with one proof at a
+time.
 
-====================== ========================================== ================ ===== ====== =======
-Proof                  Size                                       Engine           Depth Result Time, s
-====================== ========================================== ================ ===== ====== =======
-``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none  PASS   132
-``fifo``               8-bit entries, 4 deep                      abc pdr          none  PASS   4
-``oc_accept``          4 collector units                          abc pdr          none  PASS   6
-``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none  PASS   2
-``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  10    PASS   40
-``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         smtbmc yices     20    PASS   58
-``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none  PASS   25
-``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12    PASS   42
-====================== ========================================== ================ ===== ====== =======
+====================== ========================================== ================ ============== ====== =======
+Proof                  Size                                       Engine           Depth          Result Time, s
+====================== ========================================== ================ ============== ====== =======
+``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none           PASS   118
+``fifo``               8-bit entries, 4 deep                      abc pdr          none           PASS   4
+``oc_accept``          4 collector units                          abc pdr          none           PASS   5
+``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none           PASS   3
+``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  3, induction   PASS   3
+``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         abc pdr          none           PASS   36
+``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none           PASS   43
+``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12, bounded    PASS   57
+====================== ========================================== ================ ============== ====== =======
 
-The whole run took 174 s of wall-clock time with two proofs at a time.
+The whole run took 269 s of wall-clock time with one proof at a time. CI runs
+two at a time.
+
+Seven proofs hold for every reachable state. The collector proof is still
+bounded and holds only for the first 12 cycles after reset. Run with
+``abc pdr`` and no bound, it fails ``a_fv_oc_whole_reject`` at cycle 37. There
+the harness has returned a 32nd ALU credit, and the unit raises its
+credit-overflow protocol error while a whole-mask reject is replayed. The
+assertion counts every protocol error. The interface specification forbids
+that pulse, so the failure lies in the harness and not in the design, and a
+bounded run cannot reach it. With either a limit of 31 held credits in the
+harness or the assertion narrowed to the missing-request error, ``abc pdr``
+proves all nine collector properties, taking 28 s with the limit and 21 s
+with the narrowed assertion. Neither change has been made.
+
+7.4 Properties
+--------------
 
 The properties are listed below by label.
 
-================================= ====================== ==============================================================================================
-Label                             Proof                  Property
-================================= ====================== ==============================================================================================
-``a_fv_stack_depth_max``          ``stack``              Every warp's depth stays within 0 to 16
-``a_fv_stack_work_depth_max``     ``stack``              The engine's working depth stays within 0 to 16
-``a_fv_stack_write_top``          ``stack``              No write lands below the top entry of the warp
-``a_fv_stack_pop_pushed``         ``stack``              A popped entry was written since launch and equals the entry last written at that depth
-``a_fv_stack_pop_live``           ``stack``              A pop reads an entry below the warp's depth
-``a_fv_stack_overflow_clean``     ``stack``              An overflow fault writes no entry and changes no context in its event
-``a_fv_fifo_count``               ``fifo``               Pushes equal pops plus occupancy
-``a_fv_fifo_level``               ``fifo``               Occupancy never exceeds the depth
-``a_fv_fifo_full_empty``          ``fifo``               Full and empty are never both asserted
-``a_fv_fifo_tracked_held``        ``fifo``               A tracked entry stays in the FIFO until popped
-``a_fv_fifo_order``               ``fifo``               Entries leave in push order with their data
-``a_fv_fifo_next_order``          ``fifo``               The entry behind the head is the next one pushed, with its data
-``a_fv_fifo_multi``               ``fifo``               The second-entry flag is set exactly while two or more entries are held
-``a_fv_accept_count``             ``oc_accept``          Requests in equal answers out plus occupancy
-``a_fv_accept_level``             ``oc_accept``          Occupancy never exceeds the unit count
-``a_fv_accept_full_empty``        ``oc_accept``          Full and empty are never both asserted
-``a_fv_accept_push_room``         ``oc_accept``          No request is pushed into a full FIFO
-``a_fv_accept_one_unit``          ``oc_accept``          An answer names at most one unit
-``a_fv_accept_outstanding``       ``oc_accept``          An answer names a unit with a request outstanding
-``a_fv_accept_order``             ``oc_accept``          Answers follow request order
-``a_fv_sb_release_once``          ``scoreboard_release`` An entry is valid exactly while lanes are still owed, so it is freed once, after its last lane
-``a_fv_sb_lane_count``            ``scoreboard_release`` The stored lane count equals the lanes still owed
-``a_fv_sb_issue_clear``           ``scoreboard_issue``   No issue while a source or the destination matches a pending entry of the warp
-``a_fv_wb_urgent_bound``          ``writeback``          A FIFO head is written or dropped within 11 cycles
-``a_fv_wb_fifo_count``            ``writeback``          Accepted writebacks equal FIFO pops plus occupancy
-``a_fv_wb_push_room``             ``writeback``          No writeback is pushed into a full FIFO unless its head leaves in that cycle
-``a_fv_wb_release_count``         ``writeback``          The release count equals the lanes written
-``a_fv_wb_tracked_write``         ``writeback``          A tracked writeback is written once as it leaves, in order, with its warp, tag and mask
-``a_fv_wc_barrier_all_arrived``   ``warp_ctrl``          A barrier releases with no warp of the CTA still ACTIVE or DRAIN
-``a_fv_wc_barrier_all_launched``  ``warp_ctrl``          A barrier releases only after every warp of the CTA has launched
-``a_fv_oc_alloc_once``            ``collector``          A unit is allocated only when free, and once per cycle
-``a_fv_oc_bank_port``             ``collector``          One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
-``a_fv_oc_warp_order``            ``collector``          A unit dispatches only when it is the oldest unit of its warp
-``a_fv_oc_read_bound``            ``collector``          A pending read is granted within 5 cycles in which its bank is not urgent
-``a_fv_oc_lane_once``             ``collector``          Each LDST lane is accepted once and only if requested
-``a_fv_oc_lane_all``              ``collector``          An LDST unit frees only after every lane has been accepted
-``a_fv_oc_free_empty``            ``collector``          An LDST unit frees only on an empty reject mask
-``a_fv_oc_replay_mask``           ``collector``          After a replay the mask is the held mask less the accepted lanes
-``a_fv_oc_whole_reject``          ``collector``          A whole-mask reject keeps the unit with its mask
-================================= ====================== ==============================================================================================
+================================= ============================================ ==============================================================================================
+Label                             Proof                                        Property
+================================= ============================================ ==============================================================================================
+``a_fv_stack_depth_max``          ``stack``                                    Every warp's depth stays within 0 to 16
+``a_fv_stack_work_depth_max``     ``stack``                                    The engine's working depth stays within 0 to 16
+``a_fv_stack_write_top``          ``stack``                                    No write lands below the top entry of the warp
+``a_fv_stack_pop_pushed``         ``stack``                                    A popped entry was written since launch and equals the entry last written at that depth
+``a_fv_stack_pop_live``           ``stack``                                    A pop reads an entry below the warp's depth
+``a_fv_stack_overflow_clean``     ``stack``                                    An overflow fault writes no entry and changes no context in its event
+``a_fv_fifo_count``               ``fifo``                                     Pushes equal pops plus occupancy
+``a_fv_fifo_level``               ``fifo``                                     Occupancy never exceeds the depth
+``a_fv_fifo_full_empty``          ``fifo``                                     Full and empty are never both asserted
+``a_fv_fifo_tracked_held``        ``fifo``                                     A tracked entry stays in the FIFO until popped
+``a_fv_fifo_order``               ``fifo``                                     Entries leave in push order with their data
+``a_fv_fifo_next_order``          ``fifo``                                     The entry behind the head is the next one pushed, with its data
+``a_fv_fifo_multi``               ``fifo``                                     The second-entry flag is set exactly while two or more entries are held
+``a_fv_accept_count``             ``oc_accept``                                Requests in equal answers out plus occupancy
+``a_fv_accept_level``             ``oc_accept``                                Occupancy never exceeds the unit count
+``a_fv_accept_full_empty``        ``oc_accept``                                Full and empty are never both asserted
+``a_fv_accept_push_room``         ``oc_accept``                                No request is pushed into a full FIFO
+``a_fv_accept_one_unit``          ``oc_accept``                                An answer names at most one unit
+``a_fv_accept_outstanding``       ``oc_accept``                                An answer names a unit with a request outstanding
+``a_fv_accept_order``             ``oc_accept``                                Answers follow request order
+``a_fv_sb_release_once``          ``scoreboard_release``, ``scoreboard_issue`` An entry is valid exactly while lanes are still owed, so it is freed once, after its last lane
+``a_fv_sb_lane_count``            ``scoreboard_release``, ``scoreboard_issue`` The stored lane count equals the lanes still owed
+``a_fv_sb_issue_clear``           ``scoreboard_issue``                         No issue while a source or the destination matches a pending entry of the warp
+``a_fv_sb_entry_reg``             ``scoreboard_issue``                         A pending entry holds the destination of the instruction that allocated it
+``a_fv_sb_slot_fields``           ``scoreboard_issue``                         A filled slot keeps the register fields it was filled with until it issues
+``a_fv_sb_cross``                 ``scoreboard_issue``                         A slot's cross flag is set exactly when the other slot's stored fields use its stored destination
+``a_fv_sb_dep_cover``             ``scoreboard_issue``                         A filled slot's dependency mask holds every pending entry whose register the slot uses
+``a_fv_wb_urgent_bound``          ``writeback``                                A FIFO head is written or dropped within 11 cycles
+``a_fv_wb_fifo_count``            ``writeback``                                Accepted writebacks equal FIFO pops plus occupancy
+``a_fv_wb_push_room``             ``writeback``                                No writeback is pushed into a full FIFO unless its head leaves in that cycle
+``a_fv_wb_release_count``         ``writeback``                                The release count equals the lanes written
+``a_fv_wb_tracked_write``         ``writeback``                                A tracked writeback is written once as it leaves, in order, with its warp, tag and mask
+``a_fv_wc_barrier_all_arrived``   ``warp_ctrl``                                A barrier releases with no warp of the CTA still ACTIVE or DRAIN
+``a_fv_wc_barrier_all_launched``  ``warp_ctrl``                                A barrier releases only after every warp of the CTA has launched
+``a_fv_oc_alloc_once``            ``collector``                                A unit is allocated only when free, and once per cycle
+``a_fv_oc_bank_port``             ``collector``                                One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
+``a_fv_oc_warp_order``            ``collector``                                A unit dispatches only when it is the oldest unit of its warp
+``a_fv_oc_read_bound``            ``collector``                                A pending read is granted within 5 cycles in which its bank is not urgent
+``a_fv_oc_lane_once``             ``collector``                                Each LDST lane is accepted once and only if requested
+``a_fv_oc_lane_all``              ``collector``                                An LDST unit frees only after every lane has been accepted
+``a_fv_oc_free_empty``            ``collector``                                An LDST unit frees only on an empty reject mask
+``a_fv_oc_replay_mask``           ``collector``                                After a replay the mask is the held mask less the accepted lanes
+``a_fv_oc_whole_reject``          ``collector``                                A whole-mask reject keeps the unit with its mask, and in the harness raises no protocol error
+================================= ============================================ ==============================================================================================
 
 In the checkers the write FIFO and accept labels are checked on every FIFO
 of the writeback and on the accept FIFO of every dispatch port. The read
-wait bound at full size is ``(NUM_CU - 1) * 3 + 2`` cycles.
+wait bound at full size is ``(NUM_CU - 1) * 3 + 2`` cycles. The checker form
+of ``a_fv_oc_whole_reject`` checks only that the unit is kept.
 
 8. Open Points
 ==============
