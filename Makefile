@@ -125,9 +125,17 @@ pnr:
 	  $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant || exit 1; \
 	done
 
+# Gate-level runs synthesize their own netlist with the flow's synthesis step
+# and the layout configuration, so they need no layout run
+GLS_WARPS    ?= 4
+GLS_LANES    ?= 2
+GLS_VARIANTS ?= single
+GLS_CORES    ?= 2
+
 gls:
-	@for variant in $(PNR_VARIANTS); do \
-	  $(PNR_SIZE) dv/gls/run.sh $$variant || exit 1; \
+	@for variant in $(GLS_VARIANTS); do \
+	  YWS_NUM_WARPS=$(GLS_WARPS) YWS_NUM_LANES=$(GLS_LANES) NUM_CORES=$(GLS_CORES) \
+	    dv/gls/run.sh $$variant || exit 1; \
 	done
 
 # ============================================================================
