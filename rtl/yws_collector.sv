@@ -88,6 +88,12 @@ module yws_collector
   row_t      [NUM_SCHED-1:0][     NUM_SRC-1:0]                alloc_row_x;
   logic      [   NUM_CU-1:0]                                  age_alloc_x;
   logic      [NUM_SCHED-1:0][             4:0]                alloc_held_x;
+  logic      [   NUM_CU-1:0]                                  unit_free_x;
+
+  // Only the bound checker reads the free count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [          4:0]                                  alloc_free_x;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Operand reads
   logic      [   NUM_CU-1:0][     NUM_SRC-1:0]                unit_pending_c1;
@@ -97,9 +103,8 @@ module yws_collector
   logic      [NUM_BANKS-1:0]                                  arb_conflict_c1;
   row_data_t [   NUM_CU-1:0][     NUM_SRC-1:0]                xbar_data_c3;
 
-  // Only the bound checker reads the operand fills and the units freed
+  // Only the bound checker reads the operand fills
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [   NUM_CU-1:0]                                  unit_free_x;
   logic      [   NUM_CU-1:0][     NUM_SRC-1:0]                unit_fill_c3;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -173,8 +178,11 @@ module yws_collector
       .unit_leaving_x       (unit_leaving_x),
       .wc_oc_reg_base_x     (wc_oc_reg_base_x),
       .unit_valid_x         (unit_valid_x),
-      .unit_port_x          (unit_port_x),
+      .unit_free_x          (unit_free_x),
+      .move_unit_x          (move_unit_x),
+      .accept_unit_x        (accept_unit_x),
       .alloc_held_x         (alloc_held_x),
+      .alloc_free_x         (alloc_free_x),
       .alloc_unit_x         (alloc_unit_x),
       .alloc_needed_x       (alloc_needed_x),
       .alloc_follow_x       (alloc_follow_x),

@@ -22,12 +22,17 @@ module yws_oc_alloc
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
     // Unit occupancy, registered
-    input logic [NUM_CU-1:0]                unit_valid_x,
-    input logic [NUM_CU-1:0][NUM_SCHED-1:0] unit_port_x,
-    input logic [NUM_CU-1:0]                unit_leaving_x,
+    input logic [NUM_CU-1:0] unit_valid_x,
+    input logic [NUM_CU-1:0] unit_leaving_x,
 
-    // Units held per scheduler
+    // Units freed in this cycle, and the port events that free them
+    input logic [   NUM_CU-1:0]             unit_free_x,
+    input logic [NUM_SCHED-1:0][NUM_CU-1:0] move_unit_x,
+    input logic [NUM_SCHED-1:0][NUM_CU-1:0] accept_unit_x,
+
+    // Registered counts of units held per scheduler and of free units
     output logic [NUM_SCHED-1:0][4:0] alloc_held_x,
+    output logic [          4:0]      alloc_free_x,
 
     // Chosen unit and operand placement per scheduler
     output logic [NUM_SCHED-1:0][ NUM_CU-1:0]                alloc_unit_x,
@@ -38,12 +43,14 @@ module yws_oc_alloc
 );
 
   localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int TAKE_W = $clog2(NUM_SCHED + 1);
   localparam row_t ROW_MASK = row_t'(BANK_ROWS - 1);
   localparam logic [NUM_BANKS-1:0] BANK_ONE = 1;
   localparam unit_count_t HELD_CAP = unit_count_t'(unsigned'(MAX_CU_PER_SCHED_DUAL));
   localparam unit_count_t COUNT_ONE = 1;
   localparam unit_count_t COUNT_TWO = 2;
   localparam unit_count_t COUNT_THREE = 3;
+  localparam unit_count_t UNITS_ALL = unit_count_t'(unsigned'(NUM_CU));
 
   if (NUM_CU > UNIT_SPACE) begin : g_bad_units
     $error("yws_oc_alloc counts at most %0d units", UNIT_SPACE);
@@ -56,15 +63,13 @@ module yws_oc_alloc
   // Units are offered from registered state only. A unit freed in this cycle
   // is offered from the next one, so no dispatch or accept decision reaches
   // the scheduler's ready logic.
-  logic        [NUM_CU-1:0] free_x;
-  logic        [NUM_CU-1:0] free_reversed_x;
-  logic        [NUM_CU-1:0] lowest_x;
-  logic        [NUM_CU-1:0] highest_reversed_x;
-  logic        [NUM_CU-1:0] highest_x;
-  logic                     any_free_x;
-  logic                     multi_free_x;
-  logic                     any_reversed_unused_x;
-  unit_count_t              free_count_x;
+  logic [NUM_CU-1:0] free_x;
+  logic [NUM_CU-1:0] free_reversed_x;
+  logic [NUM_CU-1:0] lowest_x;
+  logic [NUM_CU-1:0] highest_reversed_x;
+  logic [NUM_CU-1:0] highest_x;
+  logic              lowest_any_unused_x;
+  logic              highest_any_unused_x;
 
   assign free_x = ~unit_valid_x;
 
@@ -80,7 +85,7 @@ module yws_oc_alloc
   ) u_lowest (
       .set_request_x(free_x),
       .set_lowest_x (lowest_x),
-      .set_any_x    (any_free_x)
+      .set_any_x    (lowest_any_unused_x)
   );
 
   yws_lowest_set #(
@@ -88,11 +93,8 @@ module yws_oc_alloc
   ) u_highest (
       .set_request_x(free_reversed_x),
       .set_lowest_x (highest_reversed_x),
-      .set_any_x    (any_reversed_unused_x)
+      .set_any_x    (highest_any_unused_x)
   );
-
-  assign free_count_x = unit_count(UNIT_SPACE'(free_x));
-  assign multi_free_x = free_count_x >= COUNT_TWO;
 
   // A unit expected to free this cycle is counted by the scheduler hints only
   logic leaving_x;
@@ -100,21 +102,87 @@ module yws_oc_alloc
   assign leaving_x = |unit_leaving_x;
 
   // ==========================================================================
-  // Units held per scheduler
+  // Unit counts
   // ==========================================================================
 
-  unit_count_t [NUM_SCHED-1:0] held_x;
+  // The held and free counts are kept in registers and stepped by this
+  // cycle's allocations and frees, so the offer reads flops instead of an
+  // adder tree over the units. The late allocation only selects between
+  // counts that are already summed.
+  logic        [NUM_SCHED-1:0] take_x;
+  logic        [NUM_SCHED-1:0] freed_move_x;
+  logic        [NUM_SCHED-1:0] freed_accept_x;
+  unit_count_t [NUM_SCHED-1:0] held_q;
+  unit_count_t [NUM_SCHED-1:0] held_keep_x;
+  unit_count_t [NUM_SCHED-1:0] held_take_x;
+  unit_count_t                 free_q;
+  unit_count_t                 free_back_x;
+  unit_count_t [  NUM_SCHED:0] free_after_x;
+  logic        [   TAKE_W-1:0] take_count_x;
+  logic                        free_en;
+  unit_count_t                 free_d;
 
+  // Port events, at most one move and one accept per scheduler
   always_comb begin
     for (int p = 0; p < NUM_SCHED; p++) begin
-      logic [NUM_CU-1:0] owned;
-      for (int u = 0; u < NUM_CU; u++) begin
-        owned[u] = unit_valid_x[u] & unit_port_x[u][p];
-      end
-      held_x[p]       = unit_count(UNIT_SPACE'(owned));
-      alloc_held_x[p] = 5'(held_x[p]);
+      take_x[p]         = sch_oc_alloc_valid_i[p] & oc_sch_cu_available_i[p];
+      freed_move_x[p]   = |(move_unit_x[p] & unit_free_x);
+      freed_accept_x[p] = |(accept_unit_x[p] & unit_free_x);
     end
   end
+
+  // Held per scheduler
+  for (genvar p = 0; p < NUM_SCHED; p++) begin : g_held
+    logic held_en;
+
+    assign held_keep_x[p] = held_q[p] - unit_count_t'(freed_move_x[p])
+                          - unit_count_t'(freed_accept_x[p]);
+    assign held_take_x[p] = held_keep_x[p] + COUNT_ONE;
+    assign held_en = take_x[p] | freed_move_x[p] | freed_accept_x[p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[p] <= '0;
+      end else if (held_en) begin
+        held_q[p] <= take_x[p] ? held_take_x[p] : held_keep_x[p];
+      end
+    end
+
+    assign alloc_held_x[p] = 5'(held_q[p]);
+  end
+
+  // Free units
+  always_comb begin
+    free_back_x  = free_q;
+    take_count_x = '0;
+    for (int p = 0; p < NUM_SCHED; p++) begin
+      free_back_x = free_back_x + unit_count_t'(freed_move_x[p]) + unit_count_t'(freed_accept_x[p]);
+      take_count_x = take_count_x + TAKE_W'(take_x[p]);
+    end
+    for (int k = 0; k <= NUM_SCHED; k++) begin
+      free_after_x[k] = free_back_x - unit_count_t'(k);
+    end
+  end
+
+  assign free_en = |take_x | |freed_move_x | |freed_accept_x;
+  assign free_d  = free_after_x[take_count_x];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= UNITS_ALL;
+    end else if (free_en) begin
+      free_q <= free_d;
+    end
+  end
+
+  assign alloc_free_x = 5'(free_q);
+
+  // Free-unit flags
+  logic any_free_x;
+  logic multi_free_x;
+
+  assign any_free_x   = free_q != '0;
+  assign multi_free_x = free_q >= COUNT_TWO;
 
   // ==========================================================================
   // Offer per scheduler
@@ -129,7 +197,7 @@ module yws_oc_alloc
 
     // No contested unit in the single variant
     logic unused_single;
-    assign unused_single = ^{clk, rst_n, highest_x, any_reversed_unused_x};
+    assign unused_single = ^{highest_x, lowest_any_unused_x, highest_any_unused_x};
 
   end else if (NUM_SCHED == 2) begin : g_dual
 
@@ -138,14 +206,14 @@ module yws_oc_alloc
 
     always_comb begin
       for (int p = 0; p < 2; p++) begin
-        below_cap_x[p] = held_x[p] < HELD_CAP;
+        below_cap_x[p] = held_q[p] < HELD_CAP;
       end
     end
 
     // A single free unit goes to the scheduler holding fewer. The holdings
     // are never equal then, because the other 15 units split unevenly.
-    assign offer_x[0] = multi_free_x | (held_x[0] < held_x[1]);
-    assign offer_x[1] = multi_free_x | (held_x[1] < held_x[0]);
+    assign offer_x[0] = multi_free_x | (held_q[0] < held_q[1]);
+    assign offer_x[1] = multi_free_x | (held_q[1] < held_q[0]);
 
     // Scheduler 0 takes the lowest free unit, scheduler 1 the highest
     for (genvar p = 0; p < 2; p++) begin : g_port
@@ -169,22 +237,22 @@ module yws_oc_alloc
       unit_count_t need_two_x;
 
       assign other_x = oc_sch_cu_available_i[Q];
-      assign held_next_x = held_x[p] + COUNT_ONE;
-      assign other_next_x = held_x[Q] + unit_count_t'(other_x);
+      assign held_next_x = held_q[p] + COUNT_ONE;
+      assign other_next_x = held_q[Q] + unit_count_t'(other_x);
       assign need_one_x = other_x ? COUNT_THREE : COUNT_TWO;
       assign need_two_x = need_one_x + COUNT_ONE;
 
       assign oc_sch_cu_hint_i[p] = oc_sch_cu_available_i[p] | (leaving_x & below_cap_x[p]);
 
       assign oc_sch_cu_spare_i[p] = oc_sch_cu_available_i[p]
-                                  & (free_count_x >= need_one_x)
+                                  & (free_q >= need_one_x)
                                   & (held_next_x < HELD_CAP)
-                                  & ((free_count_x >= need_two_x) | (held_next_x < other_next_x));
+                                  & ((free_q >= need_two_x) | (held_next_x < other_next_x));
     end
 
-    // The offer is registered-state logic only, with no flop of its own
+    // Both scans flag a free unit, which the free count already gives
     logic unused_dual;
-    assign unused_dual = ^{clk, rst_n, any_reversed_unused_x};
+    assign unused_dual = ^{lowest_any_unused_x, highest_any_unused_x};
 
   end else begin : g_bad_sched
     $error("yws_oc_alloc supports one or two schedulers");

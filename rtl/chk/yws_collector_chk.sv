@@ -52,6 +52,10 @@ module yws_collector_chk
     input logic [NUM_SCHED-1:0][   NUM_PIPES-1:0][CREDIT_W-1:0] credit_count_x,
     input logic [NUM_SCHED-1:0][FIFO_COUNT_W-1:0]               accept_count_x,
 
+    // Registered unit counts
+    input logic [NUM_SCHED-1:0][4:0] alloc_held_x,
+    input logic [          4:0]      alloc_free_x,
+
     // Counters
     input logic [NUM_SCHED-1:0][4:0] oc_cr_held_x
 );
@@ -186,7 +190,23 @@ module yws_collector_chk
     else $error("collector: one unit allocated to both schedulers");
   end
 
+  // The offer reads counts kept in registers, which must match a recount of
+  // the unit state in every cycle
+  a_free_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(alloc_free_x) == free_count_x)
+  else $error("collector: free count register %0d, units free %0d", alloc_free_x, free_count_x);
+
   for (genvar p = 0; p < NUM_SCHED; p++) begin : g_sched
+    a_held_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_held_x[p] == 5'(held_x[p]))
+    else
+      $error(
+          "collector: scheduler %0d held count register %0d, units held %0d",
+          p,
+          alloc_held_x[p],
+          held_x[p]
+      );
+
     a_alloc_when_available :
     assert property (@(posedge clk) disable iff (!rst_n)
       sch_oc_alloc_valid_i[p] |-> oc_sch_cu_available_i[p])
