@@ -142,8 +142,18 @@ In the dual variant the collector offers units to both schedulers each cycle,
 from registered state. A scheduler holding 12 units is refused. When exactly
 one unit is free it is offered to the scheduler holding fewer. A tie cannot
 occur then, because 15 held units never split evenly, so no tie rule is
-needed. Scheduler 0 takes the lowest free unit
-and scheduler 1 the highest, so two allocations in one cycle never collide.
+needed. Scheduler 0 takes the lowest free unit and scheduler 1 the highest, so
+two allocations in one cycle never collide.
+
+The number of units held by each scheduler and the number of free units are
+kept in registers in both variants. At the end of every cycle they are stepped
+by that cycle's allocations and by the units freed at a move or an accept, so a
+scheduler gains at most one unit and loses at most two per cycle. The offer,
+the cap, the unit and spare hints and the occupancy counters read these
+registers through compares, and no adder over the units lies between the unit
+state and the issue stage. The late allocation only selects between counts
+summed in advance. The collector's bound checker compares every count with a
+recount of the unit state in every cycle.
 
 5. Operand Collection and Dispatch
 ==================================
