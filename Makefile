@@ -68,7 +68,14 @@ $(BUILD)/elab/%.ok: $(RTL_SRC) syn/elab.ys
 # Tests
 # ============================================================================
 
-UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS)))
+# The writeback and control-register testbenches run in the dual variant
+# too, each as a build of its own
+DUAL_UNITS   := writeback csr
+PARAMS_DUAL_writeback := -GNUM_SCHED=2 -GNUM_BANKS=8 -GBANK_ROWS=256
+PARAMS_DUAL_csr       := -GNUM_SCHED=2 -GNUM_BANKS=8 -GNUM_CU=16
+
+UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
+                $(addprefix $(BUILD)/unit/,$(addsuffix _dual/result,$(DUAL_UNITS)))
 TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 
 test: $(UNIT_RESULTS) $(TOP_BINS)
@@ -86,6 +93,16 @@ $(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/
 	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
 	 else echo "FAIL unit_$* build" > $@; fi
+	@cat $@
+
+$(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 $(PARAMS_DUAL_$*) -Mdir $(@D)/obj -f $< \
+	     --top-module tb_$* > $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	   dv/tools/regress verdict $(@D)/run.log unit_$*_dual $$? > $@; \
+	 else echo "FAIL unit_$*_dual build" > $@; fi
 	@cat $@
 
 # Top-level tests, listed in dv/tests/tests.list
