@@ -85,7 +85,11 @@ test: $(UNIT_RESULTS) $(TOP_BINS)
 # Unit testbenches, one per folder under dv/unit
 unit: $(UNIT_RESULTS)
 
-$(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+# Every unit build depends on every testbench file, because a pattern
+# cannot name the files of its own folder in a plain prerequisite list
+UNIT_SRC     := $(wildcard dv/unit/*/*.sv dv/model/*.sv)
+
+$(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_$* \
@@ -95,7 +99,7 @@ $(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/
 	 else echo "FAIL unit_$* build" > $@; fi
 	@cat $@
 
-$(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(wildcard dv/unit/%/*.sv)
+$(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 $(PARAMS_DUAL_$*) -Mdir $(@D)/obj -f $< \
