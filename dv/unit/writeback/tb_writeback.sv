@@ -762,6 +762,64 @@ module tb_writeback
   endtask
 
   // --------------------------------------------------------------------------
+  // Every FIFO of every port aims at one bank
+  // --------------------------------------------------------------------------
+
+  task automatic test_ports_one_bank();
+    localparam int PER_FIFO = 2;
+    longint cycles   [$];
+    longint written  [$];
+    int     bank;
+    int     fifo_writes[NUM_FIFOS];
+
+    set_quiet();
+    bank = NUM_BANKS / 2;
+    write_log.delete();
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        int warp;
+        warp = NUM_SCHED * (6 + p) + s;
+        for (int i = 0; i < PER_FIFO; i++) begin
+          int        register;
+          row_data_t data;
+          register = register_on_bank(warp, bank, i);
+          data     = random_data();
+          allocate(warp, i, register, '1, data);
+          source_queue[fifo_of(s, p)].push_back(make_wb(warp, i, register, '1, data));
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SCHED; s++) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        for (int i = 0; i < PER_FIFO; i++) begin
+          wait_writes(NUM_SCHED * (6 + p) + s, i, 1, cycles);
+          written.push_back(cycles[0]);
+        end
+      end
+    end
+    drain("ports on one bank");
+
+    // One write per cycle with no gap, and every FIFO written
+    written.sort();
+    for (int i = 1; i < written.size(); i++) begin
+      if (written[i] != written[i-1] + 1) begin
+        $fatal(1, "ports on one bank: write %0d came %0d cycles after the previous one", i,
+               written[i] - written[i-1]);
+      end
+    end
+    foreach (fifo_writes[f]) fifo_writes[f] = 0;
+    foreach (write_log[i]) fifo_writes[write_log[i].fifo]++;
+    foreach (fifo_writes[f]) begin
+      if (fifo_writes[f] != PER_FIFO) begin
+        $fatal(1, "ports on one bank: FIFO %0d wrote %0d times, expected %0d", f, fifo_writes[f],
+               PER_FIFO);
+      end
+    end
+    $display("ports on one bank: %0d FIFOs wrote %0d entries on consecutive cycles", NUM_FIFOS,
+             written.size());
+  endtask
+
+  // --------------------------------------------------------------------------
   // Writeback to a free entry
   // --------------------------------------------------------------------------
 
@@ -850,6 +908,7 @@ module tb_writeback
     test_young_head();
     test_full_fifo();
     test_lane_groups();
+    test_ports_one_bank();
     test_free_entry();
 
     write_log.delete();
