@@ -153,11 +153,16 @@ module yws_cta_bfm
   // Drive
   // ==========================================================================
 
-  // A held launch stays queued while later ones go ahead
+  // A held launch stays queued while later ones go ahead. A launch queued
+  // in reset is offered in the first cycle after it, because the reset
+  // tests check that it is taken there. The gap is still drawn in that
+  // cycle and ignored, so the random sequence of a seed is unchanged.
   function automatic void drive();
     bit held;
+    bit first;
+    first    = in_reset;
     in_reset = 0;
-    if (!launch_valid && !chance(launch_gap_pct)) begin
+    if (!launch_valid && (!chance(launch_gap_pct) || first)) begin
       foreach (queue[position]) begin
         held = queue[position].index >= hold_launch_index &&
             queue[position].index < hold_launch_index + hold_launch_count &&
