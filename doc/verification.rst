@@ -45,6 +45,33 @@ launched warp has retired, no assertion has fired and the run prints
 ``TEST PASSED``. A watchdog fails a test when 20,000 cycles pass without a
 dispatch, writeback or retire.
 
+Each test sets the knobs of the models for its purpose. A plusarg of the
+same name then overrides any knob, so a run can be repeated with other
+timing without a change to the test. The knobs are listed below. Latencies
+and delays are in cycles, rates in percent.
+
+========================================================== =======================================================================
+Plusargs                                                   Knob
+========================================================== =======================================================================
+``TEST``, ``SEED``                                         Test name and seed of the program generators and the model timing
+``FETCH_LAT_MIN``, ``FETCH_LAT_MAX``                       Fetch latency range
+``FETCH_READY_PCT``, ``FETCH_GAP_PCT``                     Fetch request ready rate and response gap rate
+``ALU_LAT``, ``ALU_CREDITS``                               ALU latency and initial credits
+``SFU_LAT_MIN``, ``SFU_LAT_MAX``, ``SFU_CREDITS``          SFU latency range and initial credits
+``SFU_CREDIT_INTERVAL``                                    Fewest cycles between two SFU credits
+``LDST_CREDITS``, ``LDST_LAT_MIN``, ``LDST_LAT_MAX``       LDST initial credits and load writeback latency range
+``LDST_ACCEPT_MIN``, ``LDST_ACCEPT_MAX``                   Delay from dispatch to accept response
+``LDST_ACCEPT_GAP_PCT``                                    Rate of cycles in which a due accept response is held back
+``LDST_MODE``                                              Rejects: 0 random, 1 every lane but the lowest, 2 the whole mask ``LDST_REJECT_TIMES`` times and then none
+``LDST_REJECT_PCT``, ``LDST_FULL_REJECT_PCT``              Rates of partial and whole-mask rejects in mode 0
+``LDST_ONE_TRANSFER``                                      Each accepted part of a load written back as one transfer
+``CREDIT_GAP_PCT``, ``WB_GAP_PCT``                         Rates of held credits and held writebacks
+``WB_STALL_ON``, ``WB_STALL_OFF``                          Writeback stall period, cycles stalled and cycles free
+``LAUNCH_GAP_PCT``, ``RETIRE_READY_PCT``                   Launch gap rate and retire ready rate
+``HOLD_LAUNCH``, ``HOLD_COUNT``, ``HOLD_CYCLES``           Launches held back while later ones go ahead
+``WATCHDOG``, ``MAX_CYCLES``                               Watchdog and cycle limit
+========================================================== =======================================================================
+
 2. Assertions
 =============
 
@@ -70,10 +97,22 @@ Testbench      Content
 ``stack``      Nesting to 16 and overflow, merge loop, 32-iteration loop, divergent exits, random events
 ``warp_ctrl``  Barriers with exited, late and faulting warps, drain before counting, retire order
 ``collector``  Operand data, read-once, credits, replay of all lanes on one bank, resolver, dual allocation rules
-``writeback``  Urgent rule in both outcomes, full FIFO under a busy bank, lane groups, drops of free entries
+``writeback``  Urgent rule in both outcomes, full FIFO under a busy bank, lane groups, every FIFO of every port on one bank, drops of free entries
 ``csr``        Reset values, counters, clear bits, logs, PSLVERR
 ``model``      Hand-worked execution scripts that the reference model must accept, and wrong ones it must reject
 ============== ========================================================================
+
+The ``collector`` and ``sched`` testbenches instantiate the unit in both
+variants, and the ``ibuf`` and ``warp_ctrl`` testbenches run it with two
+schedulers. The ``writeback`` and ``csr`` testbenches take the variant as
+parameters with the single values as defaults, and are built and run a
+second time with the dual values (two ports, 8 banks, 256 rows and 16
+collector units) as ``writeback_dual`` and ``csr_dual``, so ``make test``
+runs 11 unit testbenches. In the dual variant the writeback testbench drives
+six write FIFOs and the control-register testbench checks ``ISSUED1`` and
+``UNITS_HELD1``. The ``stack`` and ``scoreboard`` testbenches run with one
+scheduler, and the scoreboard with the four release ports of the single
+variant.
 
 4. Top-level Tests
 ==================
@@ -114,6 +153,89 @@ Test                        Content
 Random tests use fixed seeds, random initial flop and RAM contents
 (Verilator ``--x-initial unique`` with ``+verilator+rand+reset+2``) and random
 valid and ready timing on every port.
+
+4.1 Seeds
+---------
+
+A run passes its seed to ``+SEED`` and ``+verilator+seed``. The seed chooses
+the program of a random test and the port timing of every test, while a
+directed test builds the same program on every seed. The seeds of the list
+are given below.
+
+=============================================== ====================== ==================
+Tests                                           Seeds                  Runs per variant
+=============================================== ====================== ==================
+``straight``                                    1, 2, 3 and 11         4
+``structured``                                  1, 2 and 3             3
+``perf``                                        1                      1
+Every other test                                1 and 2                2 each
+=============================================== ====================== ==================
+
+The ``perf`` test stays on seed 1, because the specification measures its
+workload on fixed seeds. The list holds 78 runs of the single variant and 80
+of the dual variant, which adds ``dual_contested_unit``, so ``make test``
+runs 158 top-level runs and 11 unit testbenches.
+
+4.2 Soak Runs
+-------------
+
+The seeded tests are also run outside CI on new seeds in both variants, at
+most four runs at a time. The random tests run in the timing modes below,
+which set the knobs of section 1 by plusarg, and the other tests run with
+their own knobs on seeds of their own. A failing run is reduced to its test,
+variant, seed, plusargs, first error cycle and the check that fired, and its
+seed is not added to the list.
+
+===== ===================================================================================================
+Mode  Plusargs
+===== ===================================================================================================
+m0    None, the knobs of the test
+m1    ``+LDST_MODE=1``, every lane of a request but the lowest rejected
+m2    ``+LDST_MODE=2``, the whole mask rejected three times and then accepted
+m3    One-cycle ALU, SFU 1 to 3, loads 1 to 4, fetch 1, accept after 1 cycle, 31 credits, no gaps
+m4    ALU 12, SFU 20 to 80, loads 60 to 200, fetch 2 to 12, one credit per pipe, 40 % credit and writeback gaps, accept 1 to 8
+m5    Writeback stalled 48 cycles in every 96, 50 % partial and 10 % whole-mask rejects, ALU 2, loads 2 to 10
+m6    Whole mask rejected seven times, one-cycle ALU, SFU 1 to 2, fetch 1 to 6
+m7    Fetch 1 to 30 with 30 % request ready, 5 % retire ready, 80 % launch gaps, accept 1 to 20, an SFU credit every 5 cycles
+m8    One lane per pass with loads 1 to 2, one-cycle ALU and SFU, 31 ALU and LDST credits, no credit gaps
+m9    90 % accept gaps, accept 1 to 30, whole mask rejected 20 times, 31 LDST credits
+m10   SFU 1 to 200 with 31 credits, one-cycle ALU with 31 credits, no credit gaps
+m11   Writeback stalled 200 cycles in every 210, 31 credits on every pipe, no credit gaps
+===== ===================================================================================================
+
+The last soak ran 2,996 runs on the RTL of commit ``d1a9d46``, listed below
+by test. The random tests ran in every mode, ``smoke``, ``csr``,
+``reset_alone`` and ``reset_first_cycle`` in modes m0 to m6, ``reset_mid``
+in modes m0 to m6 and m9 to m11, and every other test in mode m0. The
+divergence, exit, collection and issue-rate tests ran on seeds 2 to 6, and
+the barrier, fault, replay, writeback, reconvergence-PC and issue-pipeline
+tests on seeds 2 to 6 and 30 to 49.
+
+=================================================== ===== ========== ======== ====== ======
+Tests                                               Seeds Seed range Single   Dual   Failed
+=================================================== ===== ========== ======== ====== ======
+``straight``                                        213   100-539    214      250    0
+``structured``                                      213   100-539    213      251    0
+``smoke``, ``csr``                                  25    2-26       50       50     0
+``reset_mid``                                       96    2-428      96       96     0
+``reset_alone``, ``reset_first_cycle``              95    2-99       190      190    0
+``reset_in_issue``                                  75    2-99       75       75     0
+``reset_busy``                                      75    2-99       126      125    20
+``perf``                                            5     2-6        5        5      0
+Directed and issue-pipeline tests (28, dual 29)     25    2-49       480      505    0
+Total                                                                1,449    1,547  20
+=================================================== ===== ========== ======== ====== ======
+
+Every failure was one testbench error. ``reset_busy`` checks that the launch
+queued during reset is taken on the first edge after it, but the test leaves
+the launch gap rate at 20 %, so the CTA model could hold that launch back
+for one or two cycles. It failed on 13 of 55 seeds in the single variant
+and 7 of 55 in the dual variant, always with the first launch one or two
+edges late and no other check firing. The CTA model now offers a launch
+queued in reset in the first cycle after it. After the change,
+``reset_busy`` passed on seeds 30 to 99 in both variants, the 20 failing
+seeds included, as did the whole list of section 4.1. No run showed a wrong
+operand, a wrong writeback, a wrong PC or mask, a lost retire or a hang.
 
 5. Protocol Models
 ==================
