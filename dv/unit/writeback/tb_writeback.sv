@@ -767,8 +767,8 @@ module tb_writeback
 
   task automatic test_ports_one_bank();
     localparam int PER_FIFO = 2;
-    longint cycles   [$];
-    longint written  [$];
+    longint cycles     [        $];
+    longint written    [        $];
     int     bank;
     int     fifo_writes[NUM_FIFOS];
 
