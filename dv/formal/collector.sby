@@ -1,12 +1,16 @@
+[tasks]
+single
+dual
+
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-smtbmc boolector
+abc pdr
 
 [script]
-read_slang -DYWS_NUM_WARPS=2 -DYWS_NUM_LANES=4 yws_pkg.sv yws_age_matrix.sv yws_lowest_set.sv yws_oc_alloc.sv yws_oc_units.sv yws_oc_bank_arb.sv yws_oc_xbar.sv yws_oc_credit.sv yws_oc_accept.sv yws_oc_dispatch.sv yws_collector.sv yws_fv_collector.sv --top yws_fv_collector
+single: read_slang -DYWS_NUM_WARPS=2 -DYWS_NUM_LANES=4 -DYWS_FV_NUM_SCHED=1 yws_pkg.sv yws_age_matrix.sv yws_lowest_set.sv yws_oc_alloc.sv yws_oc_units.sv yws_oc_bank_arb.sv yws_oc_xbar.sv yws_oc_credit.sv yws_oc_accept.sv yws_oc_dispatch.sv yws_collector.sv yws_fv_collector.sv --top yws_fv_collector
+dual: read_slang -DYWS_NUM_WARPS=2 -DYWS_NUM_LANES=4 -DYWS_FV_NUM_SCHED=2 yws_pkg.sv yws_age_matrix.sv yws_lowest_set.sv yws_oc_alloc.sv yws_oc_units.sv yws_oc_bank_arb.sv yws_oc_xbar.sv yws_oc_credit.sv yws_oc_accept.sv yws_oc_dispatch.sv yws_collector.sv yws_fv_collector.sv --top yws_fv_collector
 prep -top yws_fv_collector
 
 [files]
