@@ -50,7 +50,7 @@ dispatch, writeback or retire.
 
 Every unit has a checker module in ``rtl/chk``, bound to the unit by a
 ``bind`` statement and compiled into every unit and top-level test. The
-checkers hold 193 labelled concurrent assertions on handshake stability, FIFO
+checkers hold 199 labelled concurrent assertions on handshake stability, FIFO
 levels, credit counts, one outstanding LDST request per collector unit, state
 transitions of the warp table, stack depth, the dependency masks and the bank
 port rules. The harness adds checks that every valid and ready output is low
@@ -290,21 +290,21 @@ Each harness in ``dv/formal`` resets the unit in its first cycle, drives the
 unit's ports with constrained free inputs and states its properties as
 immediate assertions. Every property also exists as a concurrent assertion
 with the same label in the unit's bound checker, where it runs at full size
-in every unit and top-level test.
+in every unit and top-level test. The exception is the collector proof's
+credit property ``a_fv_oc_credit_held``, which reads a count of the pipe's own
+and exists only in the harness.
 
 7.1 Method
 ----------
 
-Three engines are used. ``abc pdr`` decides a property for every reachable
+Two engines are used. ``abc pdr`` decides a property for every reachable
 state. ``smtbmc`` in prove mode uses k-induction. Its base case checks every
 assertion from reset up to the stated depth, and its induction step shows
 that any run of that many cycles in which every assertion holds is followed
 by a cycle in which they still hold, so the result also covers every
-reachable state. ``smtbmc`` in bmc mode checks only the cycles from reset up
-to the stated depth, and a proof run that way holds for those cycles only. A
-failed, undecided or timed-out proof fails the run, and each proof counts once
-in the CI total. The runner allows 540 s per proof and runs two proofs at a
-time.
+reachable state. No proof runs bounded. A failed, undecided or timed-out
+proof fails the run, and each proof counts once in the CI total. The runner
+allows 540 s per proof and runs two proofs at a time.
 
 The scoreboard issue property is not inductive on its own, because the
 induction step may start in an unreachable state whose dependency mask misses
@@ -319,6 +319,34 @@ The stack proof replaces the RAM wrapper with a model that keeps one
 symbolic word and returns free data for every other address, so the stack
 logic is proved for any contents of the words it does not watch. The FIFO,
 accept and collector proofs follow one freely chosen entry, unit or lane.
+
+The collector harness is built with one scheduler (``collector_single``) or
+with two (``collector_dual``), the second being the dual variant's allocation
+with its offer rule. Both tasks use 2 units and run ``abc pdr`` on the same
+properties, with the held count and the offer checked per scheduler. In the
+dual task scheduler 0 allocates warp 0 and scheduler 1 warp 1, so the task
+also proves that two allocations in one cycle take distinct units, that a
+single free unit is offered only to the scheduler holding none, and the bank,
+order and LDST properties with units of both ports competing. The cap of 12
+units per scheduler cannot bind with 2 units.
+
+The allocator keeps its held and free unit counts in registers, and
+``a_held_registered`` and ``a_free_registered`` compare them with a recount
+of the unit state in every cycle. With 2 units the counts range over 0 to 2.
+A cycle in which one port frees two units and allocates a third needs at
+least 3 units, so neither task covers that update, which is checked in
+simulation only. A trial of the dual task with 4 units is reported in
+section 7.3.
+
+The credit rule of the interface specification (section 2.4) is stated on a
+count kept in the harness for each port and pipe: credits returned less
+instructions received. A credit pulse is assumed only while that count is
+below 31, so the assumption reads no design state. The proof also asserts
+``a_fv_oc_credit_held``: the harness count equals the design's credit
+counter plus its credit input register plus the instruction in the dispatch
+output register. This ties the pipe's view to the counter, so a credit is
+never lost or made, and gives ``abc pdr`` the relation between the two
+counts.
 
 The proofs follow the two-cycle register-file pipeline. The collector
 registers its bank grant at the end of C1 and drives the RAM pins in C2, and
@@ -355,14 +383,16 @@ Proof                  Assumptions
                        ``a_fv_oc_bank_port``.
 ``warp_ctrl``          Barrier arrivals and warp ends come from ACTIVE warps only, never both for one warp in a cycle. A CTA has 1
                        to 2 warps, keeps its size while it is open and launches no more warps than that.
-``collector``          An allocation comes only while a unit is available, with a nonempty lane mask and a unit other than CTRL.
-                       The LDST pipe holds fewer than 4 requests and answers the oldest, with a reject mask inside its request
-                       mask. A bank is written in C2 only if it was urgent or had no read grant in C1
-                       (``a_read_grant_blocks_write``). Credits are returned freely, without the limit of 31 held credits.
+``collector_*``        An allocation comes only while a unit is available, with a nonempty lane mask and a unit other than CTRL,
+                       and scheduler ``p`` allocates only warps ``w`` with ``w mod NUM_SCHED = p``. Each port's LDST pipe holds
+                       fewer than twice the unit count of requests (4 with 2 units) and answers the oldest, with a reject mask
+                       inside its request mask. A bank is written in C2 only if it was urgent or had no read grant in C1
+                       (``a_read_grant_blocks_write``). A pipe returns a credit only while it holds fewer than 31, counted in the
+                       harness as credits returned less instructions received. No design counter is read by an assumption.
 ====================== ====================================================================================================================
 
-The limit of 4 LDST requests never binds. With 2 collector units the pipe holds
-at most 2, which ``abc pdr`` proves when the limit is removed.
+The limit of 4 LDST requests never binds. With 2 units each port's pipe holds
+at most 2, which ``abc pdr`` proves in both tasks when the limit is removed.
 
 7.3 Results
 -----------
@@ -371,33 +401,39 @@ The proofs, their sizes and the results of the last run are listed below.
 Times are wall-clock seconds on a shared machine, measured with one proof at a
 time.
 
-====================== ========================================== ================ ============== ====== =======
-Proof                  Size                                       Engine           Depth          Result Time, s
-====================== ========================================== ================ ============== ====== =======
-``stack``              2 warps, 4 lanes, 16 entries               abc pdr          none           PASS   118
-``fifo``               8-bit entries, 4 deep                      abc pdr          none           PASS   4
-``oc_accept``          4 collector units                          abc pdr          none           PASS   5
-``scoreboard_release`` 2 warps, 4 lanes, 2 release ports          abc pdr          none           PASS   3
-``scoreboard_issue``   2 warps, 4 lanes, 2 release ports          smtbmc bitwuzla  3, induction   PASS   3
-``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs         abc pdr          none           PASS   36
-``warp_ctrl``          2 warps, 2 CTAs                            abc pdr          none           PASS   43
-``collector``          2 warps, 4 lanes, 2 banks, 2 units         smtbmc boolector 12, bounded    PASS   57
-====================== ========================================== ================ ============== ====== =======
+====================== ================================================== ======= ===== ====== =======
+Proof                  Size                                               Engine  Depth Result Time, s
+====================== ================================================== ======= ===== ====== =======
+``stack``              2 warps, 4 lanes, 16 entries                       abc pdr none  PASS   135
+``fifo``               8-bit entries, 4 deep                              abc pdr none  PASS   3
+``oc_accept``          4 collector units                                  abc pdr none  PASS   6
+``scoreboard_release`` 2 warps, 4 lanes, 2 release ports                  abc pdr none  PASS   2
+``scoreboard_issue``   2 warps, 4 lanes, 2 release ports                  smtbmc  3     PASS   4
+``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs                 abc pdr none  PASS   41
+``warp_ctrl``          2 warps, 2 CTAs                                    abc pdr none  PASS   29
+``collector_single``   2 warps, 4 lanes, 2 banks, 2 units, 1 scheduler    abc pdr none  PASS   30
+``collector_dual``     2 warps, 4 lanes, 2 banks, 2 units, 2 schedulers   abc pdr none  PASS   29
+====================== ================================================== ======= ===== ====== =======
 
-The whole run took 269 s of wall-clock time with one proof at a time. CI runs
-two at a time.
+The scoreboard issue proof runs ``smtbmc`` with bitwuzla in prove mode, so its
+depth is that of the induction. The whole run took 279 s of wall-clock time
+with one proof at a time (``make formal FORMAL_JOBS=1``). CI runs two at a
+time.
 
-Seven proofs hold for every reachable state. The collector proof is still
-bounded and holds only for the first 12 cycles after reset. Run with
-``abc pdr`` and no bound, it fails ``a_fv_oc_whole_reject`` at cycle 37. There
-the harness has returned a 32nd ALU credit, and the unit raises its
-credit-overflow protocol error while a whole-mask reject is replayed. The
-assertion counts every protocol error. The interface specification forbids
-that pulse, so the failure lies in the harness and not in the design, and a
-bounded run cannot reach it. With either a limit of 31 held credits in the
-harness or the assertion narrowed to the missing-request error, ``abc pdr``
-proves all nine collector properties, taking 28 s with the limit and 21 s
-with the narrowed assertion. Neither change has been made.
+Every proof holds for every reachable state. The collector proof used to run
+bounded at depth 12, because unbounded it failed ``a_fv_oc_whole_reject`` at
+cycle 37, where the harness returned a 32nd ALU credit and the unit raised
+its credit-overflow protocol error during a whole-mask replay. The harness
+now keeps the credit limit of the interface. With that assumption taken out
+again, ``abc pdr`` fails ``a_fv_oc_credit_held`` at step 34, where the pulse
+over the limit is dropped. A scratch copy of the allocator that leaves accept
+frees out of its free count fails ``a_free_registered`` and ``a_offer_rule``
+at step 8.
+
+The dual task was also tried with 4 units and an LDST limit of 8 per port,
+which would reach the held and free update with two frees and an allocation
+in one cycle. ``abc pdr`` had proved 1 of its 15 assertions when its 420 s
+limit stopped it, so that size is not in the run.
 
 7.4 Properties
 --------------
@@ -441,21 +477,28 @@ Label                             Proof                                        P
 ``a_fv_wb_tracked_write``         ``writeback``                                A tracked writeback is written once as it leaves, in order, with its warp, tag and mask
 ``a_fv_wc_barrier_all_arrived``   ``warp_ctrl``                                A barrier releases with no warp of the CTA still ACTIVE or DRAIN
 ``a_fv_wc_barrier_all_launched``  ``warp_ctrl``                                A barrier releases only after every warp of the CTA has launched
-``a_fv_oc_alloc_once``            ``collector``                                A unit is allocated only when free, and once per cycle
-``a_fv_oc_bank_port``             ``collector``                                One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
-``a_fv_oc_warp_order``            ``collector``                                A unit dispatches only when it is the oldest unit of its warp
-``a_fv_oc_read_bound``            ``collector``                                A pending read is granted within 5 cycles in which its bank is not urgent
-``a_fv_oc_lane_once``             ``collector``                                Each LDST lane is accepted once and only if requested
-``a_fv_oc_lane_all``              ``collector``                                An LDST unit frees only after every lane has been accepted
-``a_fv_oc_free_empty``            ``collector``                                An LDST unit frees only on an empty reject mask
-``a_fv_oc_replay_mask``           ``collector``                                After a replay the mask is the held mask less the accepted lanes
-``a_fv_oc_whole_reject``          ``collector``                                A whole-mask reject keeps the unit with its mask, and in the harness raises no protocol error
+``a_fv_oc_alloc_once``            ``collector_single``, ``collector_dual``     A unit is allocated only when free, and once per cycle
+``a_fv_oc_bank_port``             ``collector_single``, ``collector_dual``     One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
+``a_fv_oc_warp_order``            ``collector_single``, ``collector_dual``     A unit dispatches only when it is the oldest unit of its warp
+``a_fv_oc_read_bound``            ``collector_single``, ``collector_dual``     A pending read is granted within 5 cycles in which its bank is not urgent
+``a_fv_oc_lane_once``             ``collector_single``, ``collector_dual``     Each LDST lane is accepted once and only if requested
+``a_fv_oc_lane_all``              ``collector_single``, ``collector_dual``     An LDST unit frees only after every lane has been accepted
+``a_fv_oc_free_empty``            ``collector_single``, ``collector_dual``     An LDST unit frees only on an empty reject mask
+``a_fv_oc_replay_mask``           ``collector_single``, ``collector_dual``     After a replay the mask is the held mask less the accepted lanes
+``a_fv_oc_whole_reject``          ``collector_single``, ``collector_dual``     A whole-mask reject keeps the unit with its mask, and in the harness raises no protocol error
+``a_fv_oc_credit_held``           ``collector_single``, ``collector_dual``     A pipe's held credits equal the counter, the credit register and the dispatch in flight
+``a_free_registered``             ``collector_single``, ``collector_dual``     The free unit count register equals the number of units not valid
+``a_held_registered``             ``collector_single``, ``collector_dual``     Each scheduler's held count register equals the number of its valid units
+``a_offer_rule``                  ``collector_single``, ``collector_dual``     A unit is offered exactly when the offer rule allows it, from registered state
 ================================= ============================================ ==============================================================================================
 
 In the checkers the write FIFO and accept labels are checked on every FIFO
-of the writeback and on the accept FIFO of every dispatch port. The read
-wait bound at full size is ``(NUM_CU - 1) * 3 + 2`` cycles. The checker form
-of ``a_fv_oc_whole_reject`` checks only that the unit is kept.
+of the writeback and on the accept FIFO of every dispatch port. The read wait
+bound at full size is ``(NUM_CU - 1) * 3 + 2`` cycles. The checker form of
+``a_fv_oc_whole_reject`` checks only that the unit is kept. The checker form
+of ``a_offer_rule`` also keeps a tie turn for two schedulers that hold equal
+counts with one unit free. The harness leaves it out, because the holdings
+cannot tie then with an even unit count.
 
 8. Open Points
 ==============
