@@ -1,10 +1,18 @@
 # ============================================================================
-# config.mk : flow configuration for yws_single and yws_dual on ASAP7
+# config.mk : flow configuration for the Yucay-WS tops and units on ASAP7
 # ============================================================================
 
-# FLOW_VARIANT selects the top, either single or dual
+# FLOW_VARIANT selects the variant, either single or dual, and YWS_UNIT
+# one unit of it for a unit layout. Without YWS_UNIT the top is built.
 ifeq ($(filter single dual,$(FLOW_VARIANT)),)
   $(error FLOW_VARIANT must be single or dual, got '$(FLOW_VARIANT)')
+endif
+
+YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
+ifneq ($(YWS_UNIT),)
+  ifeq ($(filter $(YWS_UNITS),$(YWS_UNIT)),)
+    $(error YWS_UNIT must be one of $(YWS_UNITS), got '$(YWS_UNIT)')
+  endif
 endif
 
 YWS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -14,8 +22,12 @@ YWS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 # ============================================================================
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = yws_$(FLOW_VARIANT)
 export DESIGN_NICKNAME    = yws
+ifeq ($(YWS_UNIT),)
+  export DESIGN_NAME      = yws_$(FLOW_VARIANT)
+else
+  export DESIGN_NAME      = yws_$(YWS_UNIT)
+endif
 
 export VERILOG_FILES      = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl/yws.f))
 export VERILOG_DEFINES   += -D YWS_ASAP7
@@ -28,6 +40,23 @@ ifneq ($(YWS_NUM_WARPS),)
 endif
 ifneq ($(YWS_NUM_LANES),)
   export VERILOG_DEFINES += -D YWS_NUM_LANES=$(YWS_NUM_LANES)
+endif
+
+# Unit parameters as yws_top sets them. The module defaults are those of the
+# single variant, so only a dual unit is given parameters.
+YWS_DUAL_collector        = NUM_SCHED 2 NUM_BANKS 8 BANK_ROWS 256 NUM_CU 16
+YWS_DUAL_writeback        = NUM_SCHED 2 NUM_BANKS 8 BANK_ROWS 256
+YWS_DUAL_regfile          = NUM_BANKS 8 BANK_ROWS 256
+YWS_DUAL_csr              = NUM_SCHED 2 NUM_BANKS 8 NUM_CU 16
+YWS_DUAL_scoreboard       = NUM_SCHED 2 NUM_BANKS 8
+YWS_DUAL_ibuf             = NUM_SCHED 2
+YWS_DUAL_stack            = NUM_SCHED 2
+YWS_DUAL_sched            = NUM_SCHED 2
+YWS_DUAL_warp_ctrl        = NUM_SCHED 2
+ifneq ($(YWS_UNIT),)
+  ifeq ($(FLOW_VARIANT),dual)
+    export VERILOG_TOP_PARAMS = $(YWS_DUAL_$(YWS_UNIT))
+  endif
 endif
 
 # ============================================================================
@@ -84,5 +113,8 @@ export MACRO_BLOCKAGE_HALO = 2
 export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 
 # The synchronized reset is buffered by placement, so its recovery, removal
-# and output paths are timed from clock tree synthesis on
-export PRE_CTS_TCL        = $(YWS_ROOT)/syn/reset_timed.tcl
+# and output paths are timed from clock tree synthesis on. A unit has no
+# synchronizer and times its rst_n input throughout.
+ifeq ($(YWS_UNIT),)
+  export PRE_CTS_TCL      = $(YWS_ROOT)/syn/reset_timed.tcl
+endif

@@ -34,12 +34,18 @@ set_load         4.0                                [all_outputs]
 # Reset
 # ============================================================================
 
-# rst_n is a static asynchronous reset whose release passes through
-# yws_reset_sync, so no path from the port is timed.
-set_false_path -from [get_ports rst_n]
+# The exceptions apply to the variant tops only. A unit laid out on its own
+# is reset from a synchronized net, so its rst_n port is an ordinary input
+# with the port delays above, and recovery and removal are timed from it.
+if { [current_design] in {yws_single yws_dual} } {
 
-# The synchronized reset is one unbuffered net to every flop until placement
-# buffers it, so its recovery, removal and output paths are left out of
-# synthesis timing and placement. The layout flow removes this exception
-# before clock tree synthesis (reset_timed.tcl), so they are timed from there.
-set_false_path -from [get_cells -hierarchical *u_reset_sync*]
+  # rst_n is a static asynchronous reset whose release passes through
+  # yws_reset_sync, so no path from the port is timed.
+  set_false_path -from [get_ports rst_n]
+
+  # The synchronized reset is one unbuffered net to every flop until placement
+  # buffers it, so its recovery, removal and output paths are left out of
+  # synthesis timing and placement. The layout flow removes this exception
+  # before clock tree synthesis (reset_timed.tcl), so they are timed from there.
+  set_false_path -from [get_cells -hierarchical *u_reset_sync*]
+}
