@@ -112,18 +112,33 @@ synth:
 
 # Layout size, shared by the layout and the gate-level runs. Four warps and
 # two lanes is the smallest size that keeps every unit and runs the smoke
-# test, about 60,000 cells in the single variant.
-PNR_WARPS    ?= 4
-PNR_LANES    ?= 2
-PNR_VARIANTS ?= single
-PNR_CORES    ?= 3
-PNR_SIZE     := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
+# test. The single variant is then about 66,000 cells, too large to route on
+# this machine, so each unit is laid out as its own top (PNR_UNITS), and the
+# dual units whose structure differs are added (PNR_DUAL_UNITS). The whole
+# top is only synthesized at this size, for the gate-level runs.
+PNR_WARPS      ?= 4
+PNR_LANES      ?= 2
+PNR_VARIANTS   ?= single
+PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
+PNR_DUAL_UNITS ?= collector regfile writeback
+PNR_CORES      ?= 2
+PNR_PARALLEL   ?= 2
+PNR_MODE       ?= run
+PNR_SIZE       := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
+PNR_HOME       := $(abspath $(BUILD))/pnr
+PNR_RUNS       := $(addprefix single/,$(PNR_UNITS)) $(addprefix dual/,$(PNR_DUAL_UNITS))
 
+# PNR_MODE=report judges the existing unit layouts again without running the flow
 .PHONY: pnr gls
 pnr:
-	@for variant in $(PNR_VARIANTS); do \
-	  $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant || exit 1; \
-	done
+	@if [[ $(PNR_MODE) == run ]]; then \
+	  for variant in $(PNR_VARIANTS); do \
+	    $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant netlist || exit 1; \
+	  done; \
+	fi
+	@printf '%s\n' $(PNR_RUNS) | $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) \
+	  xargs -P $(PNR_PARALLEL) -I {} bash -c 'syn/pnr.sh $${0%/*} $${0#*/} $(PNR_MODE) || true' {}
+	@python3 syn/pnr_report.py summary $(addprefix $(PNR_HOME)/units/,$(addsuffix /result,$(PNR_RUNS)))
 
 gls:
 	@for variant in $(PNR_VARIANTS); do \

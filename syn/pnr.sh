@@ -1,25 +1,36 @@
 #!/usr/bin/env bash
 # ============================================================================
-# pnr.sh : reduced-size ASAP7 layout of one variant and its report
+# pnr.sh : reduced-size ASAP7 layout of one unit and its report
 # ============================================================================
 set -euo pipefail
 
-variant=${1:-}
-if [[ $variant != single && $variant != dual ]]; then
-  echo "usage: syn/pnr.sh single|dual [report]" >&2
+usage() {
+  echo "usage: syn/pnr.sh single|dual UNIT [run|report]" >&2
+  echo "       syn/pnr.sh single|dual netlist" >&2
   exit 2
-fi
-mode=${2:-run}
+}
+
+variant=${1:-}
+unit=${2:-}
+mode=${3:-run}
+[[ $variant == single || $variant == dual ]] || usage
+[[ -n $unit ]] || usage
+[[ $mode == run || $mode == report ]] || usage
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 warps=${YWS_NUM_WARPS:?set YWS_NUM_WARPS to the layout size}
 lanes=${YWS_NUM_LANES:?set YWS_NUM_LANES to the layout size}
-work=${PNR_WORK:-$root/build/pnr/$variant}
+pnr_home=${PNR_HOME:-$root/build/pnr}
 export TMPDIR=/tmp
 
+# A unit that stops early still leaves a result line for the summary
+result_file=
 fail() {
-  echo "pnr $variant: $*" >&2
+  echo "pnr $variant $unit: $*" >&2
+  if [[ -n $result_file ]]; then
+    printf '%-22s  FAIL %s\n' "$variant yws_$unit" "$*" > "$result_file"
+  fi
   exit 1
 }
 
@@ -33,9 +44,31 @@ done
 [[ -f $flow_home/Makefile ]] || fail "no flow in $flow_home"
 
 flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-      FLOW_VARIANT="$variant" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}"
+      FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-2}"
       YWS_NUM_WARPS="$warps" YWS_NUM_LANES="$lanes")
 
+# ============================================================================
+# Netlist of the whole top
+# ============================================================================
+
+# The gate-level runs read the top synthesized at the layout size, which is
+# too large to lay out here, so only the flow's synthesis is run for it
+if [[ $unit == netlist ]]; then
+  work=${PNR_WORK:-$pnr_home/$variant}
+  rm -rf "$work"
+  mkdir -p "$work"
+  echo "pnr $variant: top netlist at $warps warps, $lanes lanes, log in $work/flow.log"
+  if ! "${flow[@]}" WORK_HOME="$work" synth > "$work/flow.log" 2>&1; then
+    tail -40 "$work/flow.log"
+    fail "flow synthesis failed, see $work/flow.log"
+  fi
+  [[ -s $work/results/asap7/yws/$variant/1_2_yosys.v ]] || fail "missing netlist in $work"
+  exit 0
+fi
+
+top=yws_$unit
+work=$pnr_home/units/$variant/$unit
+flow+=(YWS_UNIT="$unit" WORK_HOME="$work")
 results=$work/results/asap7/yws/$variant
 reports=$work/reports/asap7/yws/$variant
 logs=$work/logs/asap7/yws/$variant
@@ -47,14 +80,20 @@ logs=$work/logs/asap7/yws/$variant
 # The flow does not track its configuration, so every run starts afresh
 if [[ $mode == run ]]; then
   rm -rf "$work"
-  mkdir -p "$work"
-  echo "pnr $variant: $warps warps, $lanes lanes, log in $work/flow.log"
+fi
+mkdir -p "$work"
+result_file=$work/result
+rm -f "$result_file"
+if [[ $mode == run ]]; then
+  echo "pnr $variant $unit: $warps warps, $lanes lanes, log in $work/flow.log"
   start=$SECONDS
-  if ! "${flow[@]}" > "$work/flow.log" 2>&1; then
+  status=0
+  "${flow[@]}" > "$work/flow.log" 2>&1 || status=$?
+  echo "$((SECONDS - start))" > "$work/wall_seconds"
+  if ((status != 0)); then
     tail -40 "$work/flow.log"
     fail "flow failed, see $work/flow.log"
   fi
-  echo "$((SECONDS - start))" > "$work/wall_seconds"
 fi
 
 # ============================================================================
@@ -67,10 +106,11 @@ for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef
   [[ -s $file ]] || fail "missing $file"
 done
 
-# Recovery and removal are timed after placement, so the final constraints
-# must not carry the synchronizer exception any more
-if grep -q "u_reset_sync" "$results/6_final.sdc"; then
-  fail "the reset synchronizer exception is still in $results/6_final.sdc"
+# A unit times every path, its rst_n input included, so its final
+# constraints must carry no exception
+if grep -nE "^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)" \
+     "$results/6_final.sdc"; then
+  fail "timing exception in $results/6_final.sdc"
 fi
 
 wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
@@ -156,7 +196,7 @@ fi
 # ============================================================================
 
 python3 "$root/syn/pnr_report.py" \
-  --variant "$variant" --warps "$warps" --lanes "$lanes" \
+  --variant "$variant" --top "$top" --warps "$warps" --lanes "$lanes" \
   --sta "$sta_log" --sdc "$results/6_final.sdc" --synth-stat "$reports/synth_stat.txt" \
   --route-log "$logs/5_2_route.log" --logs "$logs" --wall "$work/wall_seconds" \
-  --paths "$paths"
+  --paths "$paths" --details "$work/report.txt" --result "$work/result"

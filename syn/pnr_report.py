@@ -170,14 +170,26 @@ def read_port_delays(path, ports):
 
 
 def read_synth_cells(path, top):
-    value = None
+    """Cells of the top, submodules included."""
+    blocks = {}
+    name = None
     for line in Path(path).read_text().splitlines():
-        words = line.split()
-        if len(words) >= 2 and words[-1] == top and words[0].isdigit():
-            value = int(words[0])
-    if value is None:
-        raise ReportError(f"no cell count for {top} in {path}")
-    return value
+        match = re.fullmatch(r"=== (.+) ===", line.strip())
+        if match:
+            name = match.group(1)
+            blocks[name] = []
+        elif name is not None:
+            blocks[name].append(line.split())
+    # A top with submodules is summed in the hierarchy block, a flat one
+    # counts its cells in its own block
+    if "design hierarchy" in blocks:
+        rows, label = blocks["design hierarchy"], top
+    else:
+        rows, label = blocks.get(top, []), "cells"
+    for words in rows:
+        if len(words) >= 2 and words[-1] == label and words[0].isdigit():
+            return int(words[0])
+    raise ReportError(f"no cell count for {top} in {path}")
 
 
 def read_drc(path):
@@ -209,52 +221,37 @@ def read_run_time(logs):
 # Report
 # ============================================================================
 
+COLUMNS = (
+    ("Unit", 22), ("Cells synth", 11), ("Cells layout", 12), ("Macros", 6), ("Area um2", 9),
+    ("Util %", 6), ("WNS WC ps", 9), ("TNS ps", 9), ("Hold BC ps", 10), ("DRC", 5),
+    ("Unrouted", 8), ("Time min", 8), ("Result", 0),
+)
 
-def main():
-    parser = argparse.ArgumentParser()
-    for name in ("variant", "warps", "lanes", "sta", "sdc", "synth-stat", "route-log", "logs",
-                 "wall", "paths"):
-        parser.add_argument(f"--{name}", required=True)
-    args = parser.parse_args()
 
+def row(values):
+    return "  ".join(f"{value:<{width}}" if width else f"{value}"
+                     for value, (_, width) in zip(values, COLUMNS))
+
+
+def header():
+    return row([name for name, _ in COLUMNS])
+
+
+def failed_row(name, reason):
+    return row([name] + ["-"] * (len(COLUMNS) - 2) + [f"FAIL {reason}"])
+
+
+def judge(args):
     for path in (args.sta, args.sdc, args.synth_stat, args.route_log, args.wall, args.paths):
         if not Path(path).is_file() or Path(path).stat().st_size == 0:
             raise ReportError(f"missing report {path}")
 
-    top = f"yws_{args.variant}"
     sta = read_sta(args.sta)
     missing_delays = read_port_delays(args.sdc, sta["ports"])
-    synth_cells = read_synth_cells(args.synth_stat, top)
+    synth_cells = read_synth_cells(args.synth_stat, args.top)
     drc = read_drc(args.route_log)
     stage_seconds, stages = read_run_time(args.logs)
     wall = parse_number(Path(args.wall).read_text().strip(), "wall time")
-
-    rows = [
-        ("Size", f"{args.warps} warps, {args.lanes} lanes"),
-        ("Cells after synthesis", f"{synth_cells}"),
-        ("Cells after layout", f"{sta['cells']} ({sta['macros']} macros)"),
-        ("Area (um2)", f"{sta['area']:.0f}"),
-        ("Utilization (%)", f"{sta['utilization']:.1f}"),
-        ("Worst setup slack WC (ps)", f"{sta['slack_max_WC']:.1f}"),
-        ("Worst setup slack BC (ps)", f"{sta['slack_max_BC']:.1f}"),
-        ("Worst hold slack WC (ps)", f"{sta['slack_min_WC']:.1f}"),
-        ("Worst hold slack BC (ps)", f"{sta['slack_min_BC']:.1f}"),
-        ("Total negative setup slack (ps)", f"{sta['tns_max']:.1f}"),
-        ("Total negative hold slack (ps)", f"{sta['tns_min']:.1f}"),
-        ("Router DRC violations", f"{drc}"),
-        ("Unrouted nets", f"{sta['unrouted']}"),
-        ("Ports without min or max delay", f"{len(missing_delays)}"),
-        ("Run time, stages (min)", f"{stage_seconds / 60:.1f} over {stages} steps"),
-        ("Run time, wall (min)", f"{wall / 60:.1f}"),
-    ]
-    print(f"== {top} layout at 2,200 ps")
-    for label, value in rows:
-        print(f"{label:34} {value}")
-    print("== worst setup endpoints, WC")
-    print("\n".join(line for line in sta["setup_paths"] if line.strip()))
-    print("== worst hold endpoints, BC")
-    print("\n".join(line for line in sta["hold_paths"] if line.strip()))
-    print(f"full worst paths in {args.paths}")
 
     problems = []
     if sta["unrouted"]:
@@ -267,16 +264,85 @@ def main():
         problems.append(f"hold slack {sta['slack_min_BC']} ps at BC")
     if missing_delays:
         problems.append(f"ports without min or max delay: {missing_delays[:5]}")
-    if problems:
-        print("FAIL " + "; ".join(problems))
-        return 1
-    print("PASS")
-    return 0
+    verdict = "FAIL " + "; ".join(problems) if problems else "PASS"
+
+    rows = [
+        ("Unit", f"{args.top}, {args.variant} variant"),
+        ("Size", f"{args.warps} warps, {args.lanes} lanes"),
+        ("Cells after synthesis", f"{synth_cells}"),
+        ("Cells after layout", f"{sta['cells']} ({sta['macros']} macros)"),
+        ("Area (um2)", f"{sta['area']:.0f}"),
+        ("Utilization (%)", f"{sta['utilization']:.1f}"),
+        ("Worst setup slack WC (ps)", f"{sta['slack_max_WC']:.1f}"),
+        ("Worst setup slack BC (ps)", f"{sta['slack_max_BC']:.1f}"),
+        ("Worst hold slack WC (ps)", f"{sta['slack_min_WC']:.1f}"),
+        ("Worst hold slack BC (ps)", f"{sta['slack_min_BC']:.1f}"),
+        ("Total negative setup slack, all corners (ps)", f"{sta['tns_max']:.1f}"),
+        ("Total negative hold slack, all corners (ps)", f"{sta['tns_min']:.1f}"),
+        ("Router DRC violations", f"{drc}"),
+        ("Unrouted nets", f"{sta['unrouted']}"),
+        ("Ports without min or max delay", f"{len(missing_delays)}"),
+        ("Run time, stages (min)", f"{stage_seconds / 60:.1f} over {stages} steps"),
+        ("Run time, wall (min)", f"{wall / 60:.1f}"),
+    ]
+    details = [f"== {args.top} layout at 2,200 ps"]
+    details += [f"{label:44} {value}" for label, value in rows]
+    details.append("== worst setup endpoints, WC")
+    details += [line for line in sta["setup_paths"] if line.strip()]
+    details.append("== worst hold endpoints, BC")
+    details += [line for line in sta["hold_paths"] if line.strip()]
+    details.append(f"full worst paths in {args.paths}")
+    details.append(verdict)
+    Path(args.details).write_text("\n".join(details) + "\n")
+
+    line = row([f"{args.variant} {args.top}", synth_cells, sta["cells"], sta["macros"],
+                f"{sta['area']:.0f}", f"{sta['utilization']:.1f}", f"{sta['slack_max_WC']:.1f}",
+                f"{sta['tns_max']:.1f}", f"{sta['slack_min_BC']:.1f}", drc, sta["unrouted"],
+                f"{wall / 60:.1f}", verdict])
+    return line, not problems
+
+
+def summary(results):
+    """One line per unit, a missing result is a failure."""
+    lines = []
+    passed = 0
+    for path in results:
+        path = Path(path)
+        name = f"{path.parent.parent.name} {path.parent.name}"
+        text = path.read_text().strip() if path.is_file() else ""
+        if len(text.splitlines()) != 1:
+            lines.append(failed_row(name, f"no result in {path}"))
+            continue
+        lines.append(text)
+        if re.search(r"\s(PASS|FAIL)\b", text) is None:
+            lines[-1] = failed_row(name, f"cannot parse result line in {path}")
+        elif re.search(r"\sPASS$", text):
+            passed += 1
+    print(header())
+    print("\n".join(lines))
+    verdict = "PASS" if passed == len(results) and results else "FAIL"
+    print(f"pnr: {passed} of {len(results)} units passed, {verdict}")
+    return 0 if verdict == "PASS" else 1
+
+
+def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "summary":
+        return summary(sys.argv[2:])
+
+    parser = argparse.ArgumentParser()
+    for name in ("variant", "top", "warps", "lanes", "sta", "sdc", "synth-stat", "route-log",
+                 "logs", "wall", "paths", "details", "result"):
+        parser.add_argument(f"--{name}", required=True)
+    args = parser.parse_args()
+
+    try:
+        line, passed = judge(args)
+    except ReportError as error:
+        line, passed = failed_row(f"{args.variant} {args.top}", f"pnr_report: {error}"), False
+    Path(args.result).write_text(line + "\n")
+    print(line)
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
-    try:
-        sys.exit(main())
-    except ReportError as error:
-        print(f"pnr_report: {error}", file=sys.stderr)
-        sys.exit(1)
+    sys.exit(main())
