@@ -100,6 +100,14 @@ export CORE_UTILIZATION   = 35
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.55
 
+# Detailed routing of the collector at 35 % held 6 GB at a tenth of its first
+# pass and was still growing, so the collector is packed tighter to shrink
+# the routed area. Its global routing used 15 % of the tracks at 35 %.
+ifeq ($(YWS_UNIT),collector)
+  export CORE_UTILIZATION = 55
+  export PLACE_DENSITY    = 0.70
+endif
+
 # Macros packed halo to halo leave no row near the pins in the middle of a
 # group, where clock tree and repair buffers then cannot be legalized. The
 # wide placement halo spaces the macros, and the narrow blockage opens the

@@ -4,6 +4,10 @@
 # ============================================================================
 set -euo pipefail
 
+# The whole script is read before it runs, so a long layout run is not
+# disturbed by an edit to this file
+main() {
+
 usage() {
   echo "usage: syn/pnr.sh single|dual UNIT [run|report]" >&2
   echo "       syn/pnr.sh single|dual netlist" >&2
@@ -69,6 +73,7 @@ fi
 top=yws_$unit
 work=$pnr_home/units/$variant/$unit
 flow+=(YWS_UNIT="$unit" WORK_HOME="$work")
+"${flow[@]}" -s print-DESIGN_NAME > /dev/null 2>&1 || fail "unknown unit $unit"
 results=$work/results/asap7/yws/$variant
 reports=$work/reports/asap7/yws/$variant
 logs=$work/logs/asap7/yws/$variant
@@ -200,3 +205,6 @@ python3 "$root/syn/pnr_report.py" \
   --sta "$sta_log" --sdc "$results/6_final.sdc" --synth-stat "$reports/synth_stat.txt" \
   --route-log "$logs/5_2_route.log" --logs "$logs" --wall "$work/wall_seconds" \
   --paths "$paths" --details "$work/report.txt" --result "$work/result"
+}
+
+main "$@"
