@@ -108,6 +108,21 @@ ifeq ($(YWS_UNIT),collector)
   export PLACE_DENSITY    = 0.70
 endif
 
+# The scheduler's 1,662 port bits need a die perimeter of about 160 um, where
+# its cells at 35 % give 111 um
+ifeq ($(YWS_UNIT),sched)
+  export CORE_UTILIZATION = 12
+endif
+
+# A fakeram7_256x32 with its halo is 24 x 54 um, taller than the stack's core
+# at 35 %, and the register file's eight need two rows of four or more
+ifeq ($(YWS_UNIT),stack)
+  export CORE_UTILIZATION = 20
+endif
+ifeq ($(YWS_UNIT),regfile)
+  export CORE_UTILIZATION = 18
+endif
+
 # Macros packed halo to halo leave no row near the pins in the middle of a
 # group, where clock tree and repair buffers then cannot be legalized. The
 # wide placement halo spaces the macros, and the narrow blockage opens the
