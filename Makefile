@@ -128,6 +128,14 @@ PNR_SIZE       := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
 PNR_HOME       := $(abspath $(BUILD))/pnr
 PNR_RUNS       := $(addprefix single/,$(PNR_UNITS)) $(addprefix dual/,$(PNR_DUAL_UNITS))
 
+# The collector's detailed routing takes about 8.5 GB, so it runs alone and
+# the other units PNR_PARALLEL at a time
+PNR_ALONE      ?= collector
+PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
+PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))
+PNR_UNIT_RUN    = $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) xargs -r -P $(1) -I {} \
+                  bash -c 'syn/pnr.sh $${0%/*} $${0\#*/} $(PNR_MODE) || true' {}
+
 # PNR_MODE=report judges the existing unit layouts again without running the flow
 .PHONY: pnr gls
 pnr:
@@ -136,8 +144,8 @@ pnr:
 	    $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant netlist || exit 1; \
 	  done; \
 	fi
-	@printf '%s\n' $(PNR_RUNS) | $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) \
-	  xargs -P $(PNR_PARALLEL) -I {} bash -c 'syn/pnr.sh $${0%/*} $${0#*/} $(PNR_MODE) || true' {}
+	@printf '%s\n' $(PNR_RUNS_ALONE) | $(call PNR_UNIT_RUN,1)
+	@printf '%s\n' $(PNR_RUNS_PAIRS) | $(call PNR_UNIT_RUN,$(PNR_PARALLEL))
 	@python3 syn/pnr_report.py summary $(addprefix $(PNR_HOME)/units/,$(addsuffix /result,$(PNR_RUNS)))
 
 gls:
