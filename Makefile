@@ -133,18 +133,41 @@ synth:
 
 # Layout size, shared by the layout and the gate-level runs. Four warps and
 # two lanes is the smallest size that keeps every unit and runs the smoke
-# test, about 60,000 cells in the single variant.
-PNR_WARPS    ?= 4
-PNR_LANES    ?= 2
-PNR_VARIANTS ?= single
-PNR_CORES    ?= 3
-PNR_SIZE     := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
+# test. The single variant is then about 66,000 cells, too large to route on
+# this machine, so each unit is laid out as its own top (PNR_UNITS), and the
+# dual units whose structure differs are added (PNR_DUAL_UNITS). The whole
+# top is only synthesized at this size, for the gate-level runs.
+PNR_WARPS      ?= 4
+PNR_LANES      ?= 2
+PNR_VARIANTS   ?= single
+PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
+PNR_DUAL_UNITS ?= collector regfile writeback
+PNR_CORES      ?= 2
+PNR_PARALLEL   ?= 2
+PNR_MODE       ?= run
+PNR_SIZE       := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
+PNR_HOME       := $(abspath $(BUILD))/pnr
+PNR_RUNS       := $(addprefix single/,$(PNR_UNITS)) $(addprefix dual/,$(PNR_DUAL_UNITS))
 
+# The collector's detailed routing takes about 8.5 GB, so it runs alone and
+# the other units PNR_PARALLEL at a time
+PNR_ALONE      ?= collector
+PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
+PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))
+PNR_UNIT_RUN    = $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) xargs -r -P $(1) -I {} \
+                  bash -c 'syn/pnr.sh $${0%/*} $${0\#*/} $(PNR_MODE) || true' {}
+
+# PNR_MODE=report judges the existing unit layouts again without running the flow
 .PHONY: pnr gls
 pnr:
-	@for variant in $(PNR_VARIANTS); do \
-	  $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant || exit 1; \
-	done
+	@if [[ $(PNR_MODE) == run ]]; then \
+	  for variant in $(PNR_VARIANTS); do \
+	    $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant netlist || exit 1; \
+	  done; \
+	fi
+	@printf '%s\n' $(PNR_RUNS_ALONE) | $(call PNR_UNIT_RUN,1)
+	@printf '%s\n' $(PNR_RUNS_PAIRS) | $(call PNR_UNIT_RUN,$(PNR_PARALLEL))
+	@python3 syn/pnr_report.py summary $(addprefix $(PNR_HOME)/units/,$(addsuffix /result,$(PNR_RUNS)))
 
 # Gate-level runs synthesize their own netlist with the flow's synthesis step
 # and the layout configuration, so they need no layout run
