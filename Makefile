@@ -131,15 +131,12 @@ synth:
 # Layout and gate-level runs at reduced size, run outside CI
 # ============================================================================
 
-# Layout size, shared by the layout and the gate-level runs. Four warps and
-# two lanes is the smallest size that keeps every unit and runs the smoke
-# test. The single variant is then about 66,000 cells, too large to route on
-# this machine, so each unit is laid out as its own top (PNR_UNITS), and the
-# dual units whose structure differs are added (PNR_DUAL_UNITS). The whole
-# top is only synthesized at this size, for the gate-level runs.
+# Layout size. At four warps and two lanes the single variant is about 66,000
+# cells, too large to route on this machine, so each unit is laid out as its
+# own top (PNR_UNITS), and the dual units whose structure differs are added
+# (PNR_DUAL_UNITS).
 PNR_WARPS      ?= 4
 PNR_LANES      ?= 2
-PNR_VARIANTS   ?= single
 PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
 PNR_DUAL_UNITS ?= collector regfile writeback
 PNR_CORES      ?= 2
@@ -160,11 +157,6 @@ PNR_UNIT_RUN    = $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) xargs 
 # PNR_MODE=report judges the existing unit layouts again without running the flow
 .PHONY: pnr gls
 pnr:
-	@if [[ $(PNR_MODE) == run ]]; then \
-	  for variant in $(PNR_VARIANTS); do \
-	    $(PNR_SIZE) NUM_CORES=$(PNR_CORES) syn/pnr.sh $$variant netlist || exit 1; \
-	  done; \
-	fi
 	@printf '%s\n' $(PNR_RUNS_ALONE) | $(call PNR_UNIT_RUN,1)
 	@printf '%s\n' $(PNR_RUNS_PAIRS) | $(call PNR_UNIT_RUN,$(PNR_PARALLEL))
 	@python3 syn/pnr_report.py summary $(addprefix $(PNR_HOME)/units/,$(addsuffix /result,$(PNR_RUNS)))

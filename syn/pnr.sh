@@ -10,7 +10,6 @@ main() {
 
 usage() {
   echo "usage: syn/pnr.sh single|dual UNIT [run|report]" >&2
-  echo "       syn/pnr.sh single|dual netlist" >&2
   exit 2
 }
 
@@ -50,25 +49,6 @@ done
 flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
       FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-2}"
       YWS_NUM_WARPS="$warps" YWS_NUM_LANES="$lanes")
-
-# ============================================================================
-# Netlist of the whole top
-# ============================================================================
-
-# The gate-level runs read the top synthesized at the layout size, which is
-# too large to lay out here, so only the flow's synthesis is run for it
-if [[ $unit == netlist ]]; then
-  work=${PNR_WORK:-$pnr_home/$variant}
-  rm -rf "$work"
-  mkdir -p "$work"
-  echo "pnr $variant: top netlist at $warps warps, $lanes lanes, log in $work/flow.log"
-  if ! "${flow[@]}" WORK_HOME="$work" synth > "$work/flow.log" 2>&1; then
-    tail -40 "$work/flow.log"
-    fail "flow synthesis failed, see $work/flow.log"
-  fi
-  [[ -s $work/results/asap7/yws/$variant/1_2_yosys.v ]] || fail "missing netlist in $work"
-  exit 0
-fi
 
 top=yws_$unit
 work=$pnr_home/units/$variant/$unit
