@@ -134,11 +134,13 @@ synth:
 # Layout size. At four warps and two lanes the single variant is about 66,000
 # cells, too large to route on this machine, so each unit is laid out as its
 # own top (PNR_UNITS), and the dual units whose structure differs are added
-# (PNR_DUAL_UNITS).
+# (PNR_DUAL_UNITS). The dual collector is about 111,000 cells at this size,
+# four times the single one, whose routing already peaks at 8.5 GB, so it is
+# left out.
 PNR_WARPS      ?= 4
 PNR_LANES      ?= 2
 PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
-PNR_DUAL_UNITS ?= collector regfile writeback
+PNR_DUAL_UNITS ?= regfile writeback
 PNR_CORES      ?= 2
 PNR_PARALLEL   ?= 2
 PNR_MODE       ?= run
