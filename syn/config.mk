@@ -115,7 +115,7 @@ ifeq ($(YWS_UNIT),sched)
 endif
 
 # A fakeram7_256x32 with its halo is 24 x 54 um, taller than the stack's core
-# at 35 %, and the register file's eight need two rows of four or more
+# at 35 %, and the register file holds sixteen of them at this size
 ifeq ($(YWS_UNIT),stack)
   export CORE_UTILIZATION = 20
 endif
