@@ -133,14 +133,16 @@ synth:
 
 # Layout size. At four warps and two lanes the single variant is about 66,000
 # cells, too large to route on this machine, so each unit is laid out as its
-# own top (PNR_UNITS), and the dual units whose structure differs are added
+# own top (PNR_UNITS), and every dual unit whose parameters differ is added
 # (PNR_DUAL_UNITS). The dual collector is about 111,000 cells at this size,
 # four times the single one, whose routing already peaks at 8.5 GB, so it is
-# left out.
+# laid out module by module.
 PNR_WARPS      ?= 4
 PNR_LANES      ?= 2
 PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
-PNR_DUAL_UNITS ?= regfile writeback
+PNR_DUAL_UNITS ?= ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
+                  oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
+                  age_matrix
 PNR_CORES      ?= 2
 PNR_PARALLEL   ?= 2
 PNR_MODE       ?= run

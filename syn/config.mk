@@ -8,7 +8,9 @@ ifeq ($(filter single dual,$(FLOW_VARIANT)),)
   $(error FLOW_VARIANT must be single or dual, got '$(FLOW_VARIANT)')
 endif
 
-YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
+YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
+             oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
+             age_matrix
 ifneq ($(YWS_UNIT),)
   ifeq ($(filter $(YWS_UNITS),$(YWS_UNIT)),)
     $(error YWS_UNIT must be one of $(YWS_UNITS), got '$(YWS_UNIT)')
@@ -53,6 +55,13 @@ YWS_DUAL_ibuf             = NUM_SCHED 2
 YWS_DUAL_stack            = NUM_SCHED 2
 YWS_DUAL_sched            = NUM_SCHED 2
 YWS_DUAL_warp_ctrl        = NUM_SCHED 2
+YWS_DUAL_oc_alloc         = NUM_SCHED 2 NUM_BANKS 8 BANK_ROWS 256 NUM_CU 16
+YWS_DUAL_oc_units         = NUM_SCHED 2 NUM_BANKS 8 NUM_CU 16
+YWS_DUAL_oc_bank_arb      = NUM_BANKS 8 NUM_CU 16
+YWS_DUAL_oc_xbar          = NUM_BANKS 8 NUM_CU 16
+YWS_DUAL_oc_dispatch      = NUM_CU 16
+YWS_DUAL_oc_accept        = NUM_CU 16
+YWS_DUAL_age_matrix       = N 16
 ifneq ($(YWS_UNIT),)
   ifeq ($(FLOW_VARIANT),dual)
     export VERILOG_TOP_PARAMS = $(YWS_DUAL_$(YWS_UNIT))
@@ -96,7 +105,7 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Layout, reduced build only
 # ============================================================================
 
-export CORE_UTILIZATION   = 35
+YWS_UTILIZATION           = 35
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.55
 
@@ -104,23 +113,40 @@ export PLACE_DENSITY      = 0.55
 # pass and was still growing, so the collector is packed tighter to shrink
 # the routed area. Its global routing used 15 % of the tracks at 35 %.
 ifeq ($(YWS_UNIT),collector)
-  export CORE_UTILIZATION = 55
+  YWS_UTILIZATION         = 55
   export PLACE_DENSITY    = 0.70
 endif
 
 # The scheduler's 1,662 port bits need a die perimeter of about 160 um, where
 # its cells at 35 % give 111 um
 ifeq ($(YWS_UNIT),sched)
-  export CORE_UTILIZATION = 12
+  YWS_UTILIZATION         = 12
 endif
 
 # A fakeram7_256x32 with its halo is 24 x 54 um, taller than the stack's core
 # at 35 %, and the register file holds sixteen of them at this size
 ifeq ($(YWS_UNIT),stack)
-  export CORE_UTILIZATION = 20
+  YWS_UTILIZATION         = 20
 endif
 ifeq ($(YWS_UNIT),regfile)
-  export CORE_UTILIZATION = 18
+  YWS_UTILIZATION         = 18
+endif
+
+# The dual collector is laid out module by module. Its units, dispatch,
+# crossbar and bank arbiter carry 10,322, 6,318, 3,968 and 1,274 port bits
+# at this size, far more than their cells' perimeter holds, so their die
+# side is set from the pin count at 8 pins per um of edge.
+YWS_DIE_SIDE_oc_units     = 330
+YWS_DIE_SIDE_oc_dispatch  = 200
+YWS_DIE_SIDE_oc_xbar      = 130
+YWS_DIE_SIDE_oc_bank_arb  = 70
+YWS_DIE_SIDE              = $(YWS_DIE_SIDE_$(YWS_UNIT))
+
+ifeq ($(YWS_DIE_SIDE),)
+  export CORE_UTILIZATION = $(YWS_UTILIZATION)
+else
+  export DIE_AREA         = 0 0 $(YWS_DIE_SIDE) $(YWS_DIE_SIDE)
+  export CORE_AREA        = 2 2 $(shell expr $(YWS_DIE_SIDE) - 2) $(shell expr $(YWS_DIE_SIDE) - 2)
 endif
 
 # Macros packed halo to halo leave no row near the pins in the middle of a
