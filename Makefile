@@ -23,6 +23,15 @@ TB_SRC       := $(shell cat $(TB_F) 2>/dev/null)
 
 UNITS        := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 
+# The L1 is a block of its own, with its own file lists and testbench
+L1_F         := rtl/l1/yws_l1.f
+L1_CHK_F     := rtl/l1/chk.f
+L1_TB_F      := dv/l1/tb/tb.f
+L1_SRC       := $(shell cat $(L1_F))
+L1_CHK_SRC   := $(shell cat $(L1_CHK_F) 2>/dev/null)
+L1_TB_SRC    := $(shell cat $(L1_TB_F) 2>/dev/null) $(wildcard dv/l1/tests/*.svh dv/l1/model/*.sv)
+L1_UNITS     := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/l1/unit/*/tb.f))))
+
 VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
 # Unit testbenches run briefly, so their C++ is compiled without optimization
 CFLAGS_UNIT  := -CFLAGS -O0
@@ -38,7 +47,17 @@ help:
 # Lint
 # ============================================================================
 
-lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(VARIANTS)))
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(VARIANTS) l1))
+
+$(BUILD)/lint/l1.ok: $(L1_SRC) $(L1_F)
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only -Wall -f $(L1_F) --top-module yws_l1 \
+	  > $(BUILD)/lint/verilator_l1.log 2>&1 || (cat $(BUILD)/lint/verilator_l1.log; false)
+	$(SLANG) -f $(L1_F) --top yws_l1 \
+	  > $(BUILD)/lint/slang_l1.log 2>&1 || (cat $(BUILD)/lint/slang_l1.log; false)
+	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang_l1.log \
+	  || (cat $(BUILD)/lint/slang_l1.log; false)
+	@touch $@
 
 $(BUILD)/lint/%.ok: $(RTL_SRC)
 	@mkdir -p $(@D)
@@ -54,7 +73,15 @@ $(BUILD)/lint/%.ok: $(RTL_SRC)
 # Elaboration
 # ============================================================================
 
-elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(VARIANTS)))
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(VARIANTS) l1))
+
+$(BUILD)/elab/l1.ok: $(L1_SRC) $(L1_F) syn/elab.ys
+	@mkdir -p $(@D)
+	$(YOSYS) -p "read_slang -f $(L1_F) --top yws_l1; script syn/elab.ys" \
+	  > $(BUILD)/elab/yosys_l1.log 2>&1 || (tail -40 $(BUILD)/elab/yosys_l1.log; false)
+	@! grep -E "^Warning: (found logic loop|multiple conflicting drivers|Wire .* is used but has no driver|Drivers conflicting)" \
+	  $(BUILD)/elab/yosys_l1.log || (echo "elab: problem found in yws_l1"; false)
+	@touch $@
 
 $(BUILD)/elab/%.ok: $(RTL_SRC) syn/elab.ys
 	@mkdir -p $(@D)
@@ -78,9 +105,13 @@ UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
                 $(addprefix $(BUILD)/unit/,$(addsuffix _dual/result,$(DUAL_UNITS)))
 TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 
-test: $(UNIT_RESULTS) $(TOP_BINS)
+L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS)))
+L1_TOP_BIN   := $(BUILD)/l1/top/l1/obj/Vtb_l1
+
+test: $(UNIT_RESULTS) $(TOP_BINS) $(L1_UNIT_RESULTS) $(L1_TOP_BIN)
 	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
-	dv/tools/regress summary $(BUILD) dv/tests/tests.list
+	dv/tools/regress top $(BUILD)/l1/top dv/l1/tests/tests.list $(JOBS)
+	dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list
 
 # Unit testbenches, one per folder under dv/unit
 unit: $(UNIT_RESULTS)
@@ -108,6 +139,26 @@ $(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
 	   dv/tools/regress verdict $(@D)/run.log unit_$*_dual $$? > $@; \
 	 else echo "FAIL unit_$*_dual build" > $@; fi
 	@cat $@
+
+# L1 unit testbenches, one per folder under dv/l1/unit
+L1_UNIT_SRC  := $(wildcard dv/l1/unit/*/*.sv)
+
+$(BUILD)/l1/unit/%/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_l1_$* \
+	     > $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	   dv/tools/regress verdict $(@D)/run.log l1_unit_$* $$? > $@; \
+	 else echo "FAIL l1_unit_$* build" > $@; fi
+	@cat $@
+
+# L1 top-level tests, listed in dv/l1/tests/tests.list
+$(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F)
+	@mkdir -p $(BUILD)/l1/top/l1
+	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_TOP) -j 4 -Mdir $(@D) \
+	  -f $(L1_F) -f $(L1_CHK_F) -f $(L1_TB_F) --top-module tb_l1 \
+	  > $(BUILD)/l1/top/l1/build.log 2>&1 || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
 
 # Top-level tests, listed in dv/tests/tests.list
 top: $(TOP_BINS)
@@ -257,7 +308,10 @@ formal:
 # ============================================================================
 
 model:
-	dv/murphi/run_models.sh $(BUILD)/model
+	@status=0; \
+	 dv/murphi/run_models.sh $(BUILD)/model || status=1; \
+	 dv/l1/murphi/run_models.sh $(BUILD)/l1model || status=1; \
+	 exit $$status
 
 clean:
 	rm -rf $(BUILD)
