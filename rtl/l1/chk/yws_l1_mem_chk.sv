@@ -1,0 +1,181 @@
+// ============================================================================
+// yws_l1_mem_chk.sv : memory FIFO, reservation and write count checks
+// ============================================================================
+
+module yws_l1_mem_chk
+  import yws_l1_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Unit ports
+    input logic        tag_mem_req_valid_t2,
+    input logic        tag_mem_slot_return_t2,
+    input logic        mem_co_slot_ok_c,
+    input logic        co_mem_slot_take_c,
+    input logic        mem_co_writes_idle_c,
+    input logic        mem_co_fill_valid_c,
+    input logic        co_mem_fill_take_c,
+    input logic        l1_mem_req_valid_m,
+    input logic        mem_l1_req_ready_m,
+    input l1_mem_req_t l1_mem_req_m,
+    input logic        mem_l1_fill_valid_m,
+    input logic        l1_mem_fill_ready_m,
+    input logic        mem_l1_ack_valid_m,
+
+    // Internal state
+    input logic req_push,
+    input logic req_pop,
+    input logic req_empty,
+    input logic req_full,
+    input logic write_push,
+    input logic fill_push,
+    input logic fill_empty,
+    input logic fill_full
+);
+
+  localparam int COUNT_W = 16;
+
+  // Outstanding writes the unit counts, and the count at which it stops
+  // giving slots
+  localparam int WRITES_MAX = (1 << 10) - 1;
+  localparam int WRITES_LIMIT = WRITES_MAX - MEM_DEPTH;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ==========================================================================
+  // Reference counts
+  // ==========================================================================
+
+  // Entries, reserved slots and outstanding writes, kept from the handshakes
+  count_t entries_q;
+  count_t reserved_q;
+  count_t writes_q;
+  logic   ack_counted;
+
+  assign ack_counted = mem_l1_ack_valid_m && (writes_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_q  <= '0;
+      reserved_q <= '0;
+      writes_q   <= '0;
+    end else begin
+      entries_q <= entries_q + count_t'(req_push) - count_t'(req_pop);
+      reserved_q <= reserved_q + count_t'(co_mem_slot_take_c)
+          - count_t'(tag_mem_req_valid_t2) - count_t'(tag_mem_slot_return_t2);
+      writes_q <= writes_q + count_t'(write_push) - count_t'(ack_counted);
+    end
+  end
+
+  // ==========================================================================
+  // Request FIFO and reservations
+  // ==========================================================================
+
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> !req_full)
+  else $error("memory request FIFO pushed while full");
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) req_pop |-> !req_empty)
+  else $error("memory request FIFO popped while empty");
+
+  a_take_when_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) co_mem_slot_take_c |-> mem_co_slot_ok_c)
+  else $error("memory slot taken while none is free");
+
+  a_push_or_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(tag_mem_req_valid_t2 && tag_mem_slot_return_t2))
+  else $error("memory request pushed and slot returned in one cycle");
+
+  a_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tag_mem_req_valid_t2 || tag_mem_slot_return_t2) |-> (reserved_q != '0))
+  else $error("memory request or slot return without a reservation");
+
+  a_reserved_in_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(entries_q) + int'(reserved_q)) <= MEM_DEPTH)
+  else $error("%0d entries and %0d reserved slots exceed the FIFO", entries_q, reserved_q);
+
+  a_ok_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (((int'(entries_q) + int'(reserved_q)) < MEM_DEPTH) && (int'(writes_q) <= WRITES_LIMIT)) |->
+      mem_co_slot_ok_c)
+  else $error("memory slot refused with %0d entries and %0d reserved", entries_q, reserved_q);
+
+  // ==========================================================================
+  // Memory request port
+  // ==========================================================================
+
+  logic        req_stall_q;
+  l1_mem_req_t req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_stall_q <= 1'b0;
+    end else begin
+      req_stall_q <= l1_mem_req_valid_m && !mem_l1_req_ready_m;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_q <= l1_mem_req_m;
+  end
+
+  a_req_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_stall_q |-> l1_mem_req_valid_m)
+  else $error("memory request valid dropped before ready");
+
+  a_req_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_stall_q |-> (l1_mem_req_m == req_q))
+  else $error("memory request changed before ready");
+
+  a_req_known :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_mem_req_valid_m |-> !$isunknown(
+      {l1_mem_req_m.write, l1_mem_req_m.line}
+  ))
+  else $error("memory request with X fields");
+
+  // ==========================================================================
+  // Fill buffer
+  // ==========================================================================
+
+  a_fill_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> !fill_full)
+  else $error("fill buffer pushed while full");
+
+  a_fill_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) co_mem_fill_take_c |-> mem_co_fill_valid_c)
+  else $error("fill taken from an empty buffer");
+
+  a_fill_valid_state :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_co_fill_valid_c == !fill_empty)
+  else $error("fill valid differs from the buffer state");
+
+  a_fill_ready_space :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_mem_fill_ready_m == !fill_full)
+  else $error("fill ready differs from the buffer space");
+
+  a_fill_push_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_push == (mem_l1_fill_valid_m && l1_mem_fill_ready_m))
+  else $error("fill pushed without a handshake");
+
+  // ==========================================================================
+  // Write count
+  // ==========================================================================
+
+  a_writes_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(writes_q) <= WRITES_MAX)
+  else $error("%0d writes outstanding, beyond the count", writes_q);
+
+  a_writes_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_co_writes_idle_c == ((writes_q == '0) && !write_push))
+  else $error("writes idle is %b with %0d writes outstanding", mem_co_writes_idle_c, writes_q);
+
+endmodule
+
+bind yws_l1_mem yws_l1_mem_chk u_chk (.*);
