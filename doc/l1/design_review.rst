@@ -1,0 +1,95 @@
+============================
+Yucay-WS L1 Design Review
+============================
+
+1. Scope
+========
+
+The plan of the L1 block was reviewed before design work by a reviewer who had
+no part in it and was given the requirements, the plan and the LDST protocol of
+the issue engine. The reviewer worked concrete cases through the plan and
+reported the faults that could be shown. Every finding below was fixed in the
+plan before the RTL was written, and the fix is part of the Yucay-WS L1
+Interface Specification.
+
+2. Findings
+===========
+
+Each finding is listed below with its failing case, its severity, the fix and
+the test or run that covers it. Test names are top-level tests of
+``dv/l1/tests/tests.list`` unless a make target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 7 29 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1-DR-1
+     - LD_SHARED with even lanes on word A and odd lanes on word B, both in
+       bank 0. With a pass rule of "no conflict against any lower remaining
+       lane", lane 2 is held back by lane 1, every pass serves one lane and a
+       2-way conflict takes 32 passes.
+     - High
+     - A pass serves, in each bank, the lowest remaining lane and every
+       remaining lane that names the same word, from same-bank and same-word
+       matrices formed at stage A.
+     - ``shared_conflict_n`` (every N from 1 to 32 with broadcast lanes
+       interleaved), ``shared_broadcast_store``, ``perf_conflict``
+   * - L1-DR-2
+     - A load of 32 lines that all hit reaches W long before its last access
+       is decided. With writebacks held behind the accept, W fills, stalls C
+       and the last access never reaches T2. A FENCE holding the accept
+       stream while other warps' hits fill W stalls C as well, so fills are
+       not written and the acknowledgement the FENCE waits for stays behind
+       a fill.
+     - High
+     - W gathers the lanes of an unaccepted load into one record, reserved
+       for every load between C and T2. FENCE waits at C instead of holding
+       accepts, and fills and replays pass it. Write acknowledgements have
+       their own input, always taken.
+     - ``wb_stall_uncoalesced``, ``fence_fill_before_ack``, ``fence_writes``
+   * - L1-DR-3
+     - One sector per fill beat needs four 8-bank writes per line and a
+       coalesced replay all 32 banks, so a line takes 5 array cycles, exactly
+       the 0.2 lines per cycle then targeted, before any bubble.
+     - High
+     - A fill beat carries every sector of its read and is written in one
+       cycle beside an access that uses none of its banks. A line takes two
+       array cycles, the 32-entry PRT (about 0.29 lines per cycle at a
+       100-cycle latency) is the limit, and the target is 0.25.
+     - ``perf_miss_stream``
+   * - L1-DR-4
+     - Line L is valid in way 2 with sectors 0 and 1. A load of sectors 1 and
+       2 misses sector 2 with no entry and takes a pseudo-LRU victim, way 0.
+       L is then held in two ways, a hit reads one row for sectors held in
+       two, and stores update one copy.
+     - High
+     - A miss whose tag is held reserves its own way and keeps its valid
+       sectors. Only a tag miss takes a victim. An assertion allows at most
+       one tag match per set.
+     - ``partial_line`` (partial miss, then hits across both sector groups,
+       with a store between them), tag unit checker
+   * - L1-DR-5
+     - Streaming misses write the tag RAM at T2 while the next access reads it
+       at T1. A waiter write at T2 can meet a replay read, and a list append
+       also writes the old tail's pointer. The reused RAM wrapper needs a
+       depth that is a multiple of 256.
+     - Medium
+     - Tags and list pointers are flops. Waiter records are in a one-read
+       one-write RAM on ``fakeregfile_64x64`` tiles behind a new wrapper.
+     - ``streaming_one_set``, ``merge_during_replay``, unit test
+       ``ram_1r1w``
+   * - L1-DR-6
+     - LD X misses and is accepted, then the same warp stores X. A memory that
+       applies the write on arrival but takes the fill data when it answers
+       returns the store's value to the older load.
+     - Medium
+     - The memory side executes the requests of a line in arrival order, so a
+       read returns exactly the writes that arrived before it. The memory
+       model of the testbench takes a read's data when the read arrives.
+     - ``store_pending_fill`` (LD X miss, then ST X from one warp, with the
+       fill delayed past the write)
