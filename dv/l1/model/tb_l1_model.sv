@@ -224,6 +224,29 @@ module tb_l1_model;
     expect_errors("preload then FENCE", 1);
   endfunction
 
+  // A word first read during traffic learns its value from the memory
+  function automatic void learn_sequence();
+    l1_req_t load;
+    word_t   values[NUM_LANES];
+
+    model                 = new();
+    model.faults_expected = 1;
+    load                  = make_req(1, 0, OPCODE_LD, 32'h3, LINE_C, 4);
+    model.request(load, 10);
+    model.accept(make_accept(load, '0), 15);
+    model.mem_preload(LINE_C, 32'h3333_3333);
+    model.mem_preload(LINE_C + 32'd4, 32'h4444_4444);
+    values[0] = 32'h3333_3333;
+    values[1] = 32'h5555_5555;
+    model.writeback(make_wb(load, 32'h3, values), 30);
+    model.check_end();
+    expect_errors("learned value", 1);
+    if (model.lanes_unknown != 0) begin
+      $display("%%Error: self-test learned value: %0d lanes of any value", model.lanes_unknown);
+      failures++;
+    end
+  endfunction
+
   // A store cut short by reset leaves its words free
   function automatic void reset_sequence();
     l1_req_t store;
@@ -403,6 +426,7 @@ module tb_l1_model;
   initial begin
     clean_sequence();
     preload_sequence();
+    learn_sequence();
     reset_sequence();
     fault_sequences();
     if (failures == 0) $display("TEST PASSED");

@@ -19,18 +19,25 @@ package yws_l1_model_pkg;
   // ==========================================================================
 
   // Value of one memory word. A word that is not known takes any value: it
-  // was never written or preloaded, or a reset cut a write to it short.
-  // Several values are allowed only after a preload during traffic, until a
-  // FENCE sent after that preload.
+  // was never written or preloaded, or a reset cut a write to it short. A
+  // word whose first value comes from a preload during traffic learns it,
+  // and loads accepted before that take the learned value. Several values
+  // are allowed only after a preload during traffic over a known word, until
+  // a FENCE sent after that preload.
   class yws_l1_word;
     bit     known;
     word_t  values        [$];
+    bit     initial_open;
+    bit     learned;
+    word_t  learned_value;
     bit     fence_pending;
     word_t  fence_value;
     longint preload_cycle;
 
     function new();
       known         = 0;
+      initial_open  = 1;
+      learned       = 0;
       fence_pending = 0;
     endfunction
 
@@ -38,24 +45,14 @@ package yws_l1_model_pkg;
       known = 1;
       values.delete();
       values.push_back(value);
+      initial_open  = 0;
       fence_pending = 0;
     endfunction
 
-    function bit allows(word_t value);
-      if (!known) return 1;
-      foreach (values[index]) if (values[index] == value) return 1;
-      return 0;
-    endfunction
-
-    function string text();
-      string result;
-      if (!known) return "any";
-      result = "";
-      foreach (values[index]) begin
-        if (index != 0) result = {result, " or "};
-        result = {result, $sformatf("%08h", values[index])};
-      end
-      return result;
+    function void forget();
+      known         = 0;
+      initial_open  = 0;
+      fence_pending = 0;
     endfunction
   endclass
 
@@ -75,18 +72,19 @@ package yws_l1_model_pkg;
 
   // One accepted load lane waiting for its writeback
   class yws_l1_lane;
-    int     serial;
-    warp_t  warp;
-    tag_t   tag;
-    dst_t   dst;
-    int     lane;
-    op_e    op;
-    addr_t  address;
-    bit     zero;
-    word_t  expected      [$];
-    bit     known;
-    longint request_cycle;
-    longint accept_cycle;
+    int         serial;
+    warp_t      warp;
+    tag_t       tag;
+    dst_t       dst;
+    int         lane;
+    op_e        op;
+    addr_t      address;
+    bit         zero;
+    word_t      expected      [$];
+    bit         known;
+    yws_l1_word initial_word;
+    longint     request_cycle;
+    longint     accept_cycle;
   endclass
 
   // One predicted memory write
@@ -295,12 +293,12 @@ package yws_l1_model_pkg;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!item.performed[lane]) continue;
         if (item.op == OP_ST) begin
-          word       = global_word(item.address[lane]);
-          word.known = 0;
+          word = global_word(item.address[lane]);
+          word.forget();
         end
         if (item.op == OP_ST_SHARED) begin
-          word       = shared_word(item.shared_word[lane]);
-          word.known = 0;
+          word = shared_word(item.shared_word[lane]);
+          word.forget();
         end
       end
     endfunction
@@ -309,8 +307,8 @@ package yws_l1_model_pkg;
       yws_l1_word word;
       for (int index = 0; index < NUM_BANKS; index++) begin
         if (!write.words[index]) continue;
-        word       = global_word({write.line, 5'(index), 2'b00});
-        word.known = 0;
+        word = global_word({write.line, 5'(index), 2'b00});
+        word.forget();
       end
     endfunction
 
@@ -334,6 +332,12 @@ package yws_l1_model_pkg;
       yws_l1_word word;
       word = global_word(address);
       if (!traffic) begin
+        word.set(value);
+        return;
+      end
+      if (word.initial_open) begin
+        word.learned       = 1;
+        word.learned_value = value;
         word.set(value);
         return;
       end
@@ -644,6 +648,7 @@ package yws_l1_model_pkg;
               global_word(entry.address);
           entry.known = word.known;
           entry.expected = word.values;
+          if (!word.known && word.initial_open) entry.initial_word = word;
           if (is_global_load(item.op)) need_add(entry.address, 1);
         end
 
@@ -733,6 +738,11 @@ package yws_l1_model_pkg;
              dst,
              entry.dst
              ));
+      end
+
+      if (!entry.known && entry.initial_word != null && entry.initial_word.learned) begin
+        entry.known = 1;
+        entry.expected.push_back(entry.initial_word.learned_value);
       end
 
       if (!entry.known) begin
