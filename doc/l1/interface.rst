@@ -13,9 +13,9 @@ splits it into line accesses (global) or conflict-free bank passes (shared),
 and a pending-request table (PRT) tracks line misses and the loads waiting on
 them.
 
-The front port is the LDST protocol of the issue engine: credit-based requests,
-one accept response per request in request order with a mask of rejected lanes,
-and load writebacks with valid/ready. The block can therefore take the place of
+The front port speaks the LDST protocol of the issue engine, with credit-based
+requests, one accept response per request in request order carrying a mask of
+rejected lanes, and load writebacks with valid/ready. The block can therefore take the place of
 the LDST model of the Yucay-WS Interface Specification. The back port is a
 line-oriented request and response interface towards an L2 slice or a memory.
 The block has one clock (``clk``) and one active-low asynchronous reset
@@ -204,10 +204,10 @@ Field        Bits      Meaning
 ============ ========= ========================================================
 ``write``    1         0 for a read, 1 for a write
 ``line``     25        Line address (byte address bits 31 to 7)
-``sectors``  4         Read: sectors to return, nonzero
-``id``       5         Read: PRT entry, returned with the fill
-``words``    32        Write: words to write, nonzero
-``data``     32 x 32   Write: word ``b`` of the line in lane position ``b``
+``sectors``  4         Sectors a read returns, nonzero
+``id``       5         PRT entry of a read, returned with the fill
+``words``    32        Words a write stores, nonzero
+``data``     32 x 32   Data of a write, word ``b`` of the line in position ``b``
 ============ ========= ========================================================
 
 Fields not used by the request's kind are undefined. Several reads with one
@@ -436,9 +436,8 @@ the value its word held when the read sent for it arrived.
 5.3 FENCE
 ---------
 
-A FENCE waits ahead of its first access until every write sent for stores
-accepted before it has been acknowledged and no store access is still being
-decided. Then its access clears every valid bit and closes every open entry,
+A FENCE is held before its access is formed until every write of the stores
+accepted before it has been acknowledged. Its access then clears every valid bit and closes every open entry,
 and its accept response follows as for any request. When the accept response
 of a FENCE is offered:
 
@@ -590,9 +589,10 @@ cycles after it started.
 6.3 Progress bound
 ------------------
 
-The bound holds when the memory request port is always ready, every read is
-answered by a fill offered at most ``L`` cycles after its request handshake,
-and the accept and writeback ports are always ready. While ``w`` holds, no
+The bound holds when the memory request port is always ready, the fill of
+every read is ready to be offered at most ``L`` cycles after the read's
+handshake and is offered from then on, and the accept and writeback ports are
+always ready. While ``w`` holds, no
 other warp allocates, so every entry that existed when the hold started
 retires within ``B`` cycles of its start. The terms of ``B`` are listed
 below.
@@ -636,7 +636,7 @@ above applies to the warp that holds and not to every waiting warp.
 
 A load whose lanes all hit in one access (one line for LD, one pass for
 LD_SHARED) and that meets an idle block has ``l1_ws_wb_valid_w`` high eight
-cycles after its request: a request in cycle ``t`` writes back in cycle
+cycles after its request, so a request in cycle ``t`` writes back in cycle
 ``t + 8``. The accept port must take the response when it is offered, and the
 writeback port must be ready. Each further access of the request adds one
 cycle, so a load of ``k`` accesses that all hit writes back in ``t + 7 + k``.
@@ -709,8 +709,8 @@ error. The cause is ``ERROR_MISALIGNED`` when that lane is misaligned and
 ``ERROR_WINDOW`` otherwise, and every lane with an error is handled as the
 table says. When errors of several sources arrive in one cycle, every one is
 counted, and the log takes the request error first, then the fill error, then
-the acknowledge error. ``l1_irq_error_x`` is high from the cycle after an
-error is logged until the log is cleared.
+the acknowledge error. ``l1_irq_error_x`` rises in the cycle after the log
+takes an error and stays high until the log is cleared.
 
 9. Control Registers
 ====================
