@@ -6,7 +6,10 @@ module yws_l1_coalesce
   import yws_l1_pkg::*;
 (
     input logic clk,
+    // The bound checker samples rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Head request from A
     input  logic     req_co_valid_a,
@@ -184,18 +187,17 @@ module yws_l1_coalesce
   // Reservations and FENCE
   // ==========================================================================
 
-  // A store's write is pushed to the memory FIFO in D1 and counted there
-  // from the next cycle, so the history covers D1 as well as T1 and T2.
+  // A store in T1 or T2 has not reached the memory side, so its write is
+  // not yet counted there.
   logic store_t1_q;
   logic store_t2_q;
-  logic store_d1_q;
   logic fence_clear;
   logic need_accept;
   logic need_record;
   logic need_slot;
   logic head_ok;
 
-  assign fence_clear = mem_co_writes_idle_c && !store_t1_q && !store_t2_q && !store_d1_q;
+  assign fence_clear = mem_co_writes_idle_c && !store_t1_q && !store_t2_q;
 
   assign need_accept = first_q;
   assign need_record = first_q && op_load;
@@ -274,11 +276,9 @@ module yws_l1_coalesce
     if (!rst_n) begin
       store_t1_q <= 1'b0;
       store_t2_q <= 1'b0;
-      store_d1_q <= 1'b0;
     end else begin
       store_t1_q <= head_go && (head_kind == ACCESS_GLOBAL) && (head.op == OP_ST);
       store_t2_q <= store_t1_q;
-      store_d1_q <= store_t2_q;
     end
   end
 

@@ -6,7 +6,10 @@ module yws_l1_req
   import yws_l1_pkg::*;
 (
     input logic clk,
+    // The bound checker samples rst_n in disable iff
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Request and credit return
     input  logic    ws_l1_req_valid_q,
