@@ -122,9 +122,10 @@ stays in C. A replay that waits for a record lets an access of the head request
 go ahead if that access needs nothing unavailable.
 
 A FENCE leaves C only when the memory interface reports no write outstanding
-and no global store is in T1, T2 or D1. The coalescer keeps this store history
-itself, because a store's write is pushed to the memory FIFO in D1 and counted
-from the next cycle. These reservations and the FENCE wait are the only stalls
+and no global store is in T1 or T2. The coalescer keeps this two-stage store
+history itself, because a store reaches the memory FIFO only in D1. The memory
+interface counts a write pushed in the current cycle as outstanding already, so
+a store in D1 is covered by its report. These reservations and the FENCE wait are the only stalls
 of the block. None of them holds back fills, replays or write
 acknowledgements.
 
