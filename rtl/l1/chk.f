@@ -3,3 +3,4 @@ rtl/chk/yws_ram_1r1w_chk.sv
 rtl/l1/chk/yws_l1_data_chk.sv
 rtl/l1/chk/yws_l1_mem_chk.sv
 rtl/l1/chk/yws_l1_coalesce_chk.sv
+rtl/l1/chk/yws_l1_req_chk.sv
