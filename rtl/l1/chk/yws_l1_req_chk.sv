@@ -109,9 +109,17 @@ module yws_l1_req_chk
   // Reset
   // ==========================================================================
 
+  // Checked from the second edge in reset, because a simulation that starts
+  // with reset low has no reset edge to clear the flops before the first.
+  logic reset_held_q;
+
+  always_ff @(posedge clk) begin
+    reset_held_q <= !rst_n;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !req_co_valid_a && !l1_ws_credit_q && !l1_cta_window_ready_x &&
+    reset_held_q && !rst_n |-> !req_co_valid_a && !l1_ws_credit_q && !l1_cta_window_ready_x &&
     !req_csr_error_valid_a && !req_csr_events_a.request)
   else $error("valid, ready or credit high in reset");
 
