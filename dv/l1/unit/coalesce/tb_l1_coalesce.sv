@@ -142,6 +142,10 @@ module tb_l1_coalesce
   int                  accept_takes;
   int                  record_takes;
   int                  slot_takes;
+  int                  shared_word_stores;
+  int                  handshakes;
+  longint              first_handshake_cycle;
+  longint              last_handshake_cycle;
   int                  passes_by_n              [1:NUM_LANES];
 
   // ==========================================================================
@@ -527,6 +531,14 @@ module tb_l1_coalesce
     if (co_resp_accept_take_c) accept_takes++;
     if (co_resp_record_take_c) record_takes++;
     if (co_mem_slot_take_c) slot_takes++;
+    if (head_go && is_store(areq.op) && $countones(lanes) > $countones(access_banks)) begin
+      shared_word_stores++;
+    end
+    if (head_go && last) begin
+      if (handshakes == 0) first_handshake_cycle = cycle;
+      last_handshake_cycle = cycle;
+      handshakes++;
+    end
 
     // Expected registered outputs
     expect_valid  = access_go;
@@ -890,6 +902,24 @@ module tb_l1_coalesce
     $display("shared conflicts: every N from 1 to %0d seen", NUM_LANES);
   endtask
 
+  // Single-access requests back to back leave C one per cycle
+  task automatic test_throughput();
+    int count = 256;
+    for (int k = 0; k < count; k++) begin
+      if (k % 2 == 0) request_queue.push_back(make_global(random_global_op(), 1, 100, 0));
+      else request_queue.push_back(make_shared(random_shared_op(), 1, 100, 0));
+    end
+    handshakes = 0;
+    set_knobs(100, 0, 0, 100, 100, 100, 100);
+    drain("throughput");
+    if (handshakes != count || last_handshake_cycle - first_handshake_cycle != count - 1) begin
+      $fatal(1, "%0d requests left C in %0d cycles", handshakes,
+             last_handshake_cycle - first_handshake_cycle + 1);
+    end
+    $display("throughput: %0d requests in %0d cycles", count,
+             last_handshake_cycle - first_handshake_cycle + 1);
+  endtask
+
   task automatic test_empty();
     for (int k = 0; k < 60; k++) request_queue.push_back(make_empty());
     set_knobs(60, 0, 0, 50, 50, 50, 100);
@@ -1008,6 +1038,8 @@ module tb_l1_coalesce
     accept_takes             = 0;
     record_takes             = 0;
     slot_takes               = 0;
+    shared_word_stores       = 0;
+    handshakes               = 0;
     traffic_enable           = 1'b0;
     rst_n                    = 1'b0;
     set_knobs(100, 100, 100, 100, 100, 100, 100);
@@ -1018,6 +1050,7 @@ module tb_l1_coalesce
     rst_n          = 1'b1;
     traffic_enable = 1'b1;
 
+    test_throughput();
     test_global();
     test_shared();
     test_empty();
@@ -1027,6 +1060,7 @@ module tb_l1_coalesce
     test_random(1500, 1'b0);
     test_random(1500, 1'b1);
 
+    if (shared_word_stores == 0) $fatal(1, "no store access had two lanes on one word");
     $display("%0d requests, %0d accesses, %0d replays, %0d fills, %0d FENCE wait cycles",
              requests_done, accesses_seen, replays_seen, fills_seen, fences_waited);
     $display("TEST PASSED");
