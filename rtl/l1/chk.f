@@ -4,3 +4,4 @@ rtl/l1/chk/yws_l1_data_chk.sv
 rtl/l1/chk/yws_l1_mem_chk.sv
 rtl/l1/chk/yws_l1_coalesce_chk.sv
 rtl/l1/chk/yws_l1_req_chk.sv
+rtl/l1/chk/yws_l1_resp_chk.sv
