@@ -6,7 +6,7 @@ module yws_l1_mem
   import yws_l1_pkg::*;
 (
     input logic clk,
-    // Ready outputs are held low in reset
+    // Fill ready is held low in reset, and the bound checker samples rst_n
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
