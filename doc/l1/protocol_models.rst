@@ -1,0 +1,467 @@
+================================
+Yucay-WS L1 Protocol Models
+================================
+
+1. Models
+=========
+
+Two Murphi models check the line protocol of the L1 against the rules of the
+Yucay-WS L1 Interface Specification and the Yucay-WS L1 Microarchitecture
+(cache behaviour, PRT, pipeline and memory interface). They are explicit-state
+models checked with Rumur, and they model the rules, not the RTL. Every idle
+field (a free entry or waiter record, an empty stage, a sector with no valid
+or arrived data, a way that holds no line) is undefined, so idle values never
+split states.
+
+The files are listed below.
+
+===================================== ============================================
+File                                  Content
+===================================== ============================================
+``dv/l1/murphi/yws_l1_messages.m``    One line: messages, PRT entry, data order
+``dv/l1/murphi/yws_l1_pipeline.m``    One set: T1 to D1, cycle by cycle
+``dv/l1/murphi/run_models.sh``        Generates, compiles and runs both checkers
+===================================== ============================================
+
+``run_models.sh [out_dir]`` writes the generated C, the checkers and their logs
+to ``build/l1model`` unless another folder is given. Each checker is compiled
+with ``cc -O2 -mcx16``, runs with two threads and stuttering deadlock
+detection, and is stopped after 300 s. The script exits non-zero if a tool is
+missing, if a checker reports an error, a deadlock or a liveness failure, or if
+it is cut off. Its last line is ``N passed, N failed``. Rumur is installed from
+the Debian package ``rumur``.
+
+2. Message Model
+================
+
+2.1 Contents
+------------
+
+The model holds one line of the cache with its tag, sector valid bits and row
+data, the PRT entry of the line (free, open or closed, sectors requested and
+arrived), the waiter records, the memory request FIFO with its write count,
+and the memory as its environment. Each access is decided atomically and in
+request order, which is what the T2 stage provides. The steps are listed below.
+
+=================== ==============================================================
+Step                Behaviour
+=================== ==============================================================
+Decide              Either warp sends LD, LD_BYPASS or ST on any nonempty set of
+                    sectors, or FENCE. A rejected access changes nothing, so the
+                    warp may send it again or anything else. A decision that
+                    would enqueue a request waits while the FIFO is full.
+Memory executes     The FIFO head is executed. A read takes the memory data at
+                    this point, and a write updates memory and owes one
+                    acknowledgement.
+Fill                Any executed read returns, in any order.
+Acknowledge         Any owed acknowledgement returns, unordered against fills.
+Replay              Once every requested sector has arrived, any waiter record
+                    of the entry is replayed from the row. The last replay
+                    retires the entry and ends the reservation.
+Evict               A line with no entry may lose its way to another line.
+=================== ==============================================================
+
+A load is checked at each lane it returns. Its value must be no older than the
+warp's own latest store to that sector decided before it, no older than the
+newest write when the warp last passed a FENCE, and no younger than the newest
+write decided before the load. The last bound is stronger than program order
+and holds because memory executes the requests of a line in arrival order.
+
+2.2 Size
+--------
+
+The size of the model is listed below.
+
+=============================== ======= =========================================
+Item                            Value   Reason
+=============================== ======= =========================================
+Warps                           2       Two requesters on one line (symmetric)
+Sectors                         2       Partial hits, merges that add a read
+Waiter records                  2       A merge and a full waiter list
+Stores per run                  2       Two versions, so order is visible
+Memory request FIFO             2       FIFO-full stalls
+Reads held by memory            2       Fills out of order
+=============================== ======= =========================================
+
+2.3 Properties
+--------------
+
+The checks are listed below by the name the checker reports. A message that the
+receiving state does not expect is an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Check
+     - Kind
+     - Meaning
+   * - fill for a free entry
+     - error
+     - Every fill names a live entry
+   * - fill for a sector not requested
+     - error
+     - A fill carries only sectors requested and not yet arrived
+   * - write acknowledgement with none outstanding
+     - error
+     - The write count never goes below zero
+   * - load older than program order allows
+     - assertion
+     - Own earlier store and passed FENCE bound every load lane
+   * - load returns a younger write
+     - assertion
+     - No lane sees a write decided after its load
+   * - hit on an invalid sector
+     - assertion
+     - Lanes served at once sit on valid sectors
+   * - FENCE passes an unacknowledged write
+     - assertion
+     - Memory holds every decided write when a FENCE is decided
+   * - memory request FIFO overflow
+     - assertion
+     - A decision never enqueues into a full FIFO
+   * - valid sector holds the newest write
+     - invariant
+     - A valid sector never holds stale data
+   * - entry reserves the line, waiter without an entry, arrived sectors were
+       requested, open entry marks arrived sectors valid, waiter sectors
+       requested, valid sectors only on a present tag
+     - invariant
+     - PRT and tag bookkeeping
+   * - write count matches writes in flight
+     - invariant
+     - The FENCE counter equals writes queued plus acknowledgements owed
+   * - entry retires
+     - liveness
+     - From every state the entry can retire
+   * - writes acknowledged
+     - liveness
+     - From every state the write count can reach zero
+
+Every accepted load lane is returned exactly once because a lane is either
+served at its decision or held by exactly one waiter record, which is replayed
+once and freed. The entry cannot retire while a record is held.
+
+2.4 Left out
+------------
+
+The parts of the block outside the model are listed below.
+
+================================== ==============================================
+Left out                           Reason
+================================== ==============================================
+Other lines, ways, entries         Covered by the pipeline model
+Other writers to memory            One L1 only. The line is then coherent with
+                                   memory for its own writes, so the FENCE
+                                   invalidation and the purpose of LD_BYPASS are
+                                   not observable (see section 5)
+Shared memory, errors, reset       Outside the line protocol
+Lanes within a sector              A sector stands for its lanes
+Pipeline timing                    Covered by the pipeline model
+================================== ==============================================
+
+3. Pipeline Model
+=================
+
+3.1 Contents
+------------
+
+The model holds one set with two ways (tag, sector valid bits, reserved bit,
+row data) and its pseudo-LRU bit, two PRT entries with their waiter lists, two
+waiter records, the T1 and T2 registers, the memory request FIFO, and the
+memory. One rule step is one clock cycle. In each cycle, C takes a fill offered
+by memory, else the next replay, else a new access or none, and the access at
+T2 is decided and performs its D1 bank reads and writes.
+
+The D1 work is applied in the cycle of T2. The array is read and written only
+at D1, in T2 order, and no T2 decision reads the array, so this folding loses
+no ordering. T2 decides on the tables as the previous T2 left them, which is
+the T1 read with the T2 write of the same cycle forwarded. Memory executes the
+FIFO head between cycles and holds up to two executed reads, which it offers
+in any order.
+
+The access shapes are listed below. Lines are a scalarset of three.
+
+===== ============================ ===============================================
+Shape Access                       Purpose
+===== ============================ ===============================================
+0     LD of sector 0               Miss, hit, allocation, merge
+1     LD of both sectors           Partial miss on a present line, merge with a
+                                   new read
+2     ST of sector 0               Close, valid clear, store hit (one per run)
+3     LD_BYPASS of sector 0        Closed entry on a line that keeps sector 1
+===== ============================ ===============================================
+
+A warp sends its next access only after its previous one has left T2, as the
+issue engine waits for the accept. A new access waits at C while a replay is
+pending, because C takes the replay first, and while the memory request FIFO
+has no room for it. The FIFO is the only stall of the plan that the model
+contains.
+
+3.2 Size
+--------
+
+The size of the model is listed below. A run has four accesses, then starts
+again once it has drained.
+
+=============================== ======= =========================================
+Item                            Value   Reason
+=============================== ======= =========================================
+Warps                           2       Two accesses back to back at T1 and T2
+Lines                           3       Both ways reserved with a third line
+                                        missing
+Ways, entries, waiter records   2       As the plan's smallest colliding table
+Sectors                         2       Partial miss on a present tag
+Memory request FIFO             2       Full with two accesses in flight
+Reads held by memory            2       Fills out of order
+Accesses per run                4       Longest run that finishes in time
+Stores per run                  1       One new value per run
+=============================== ======= =========================================
+
+A run of six accesses with a three-deep FIFO was cut off at 290 s, with 5.66
+million states explored by one of its two threads, so the run was cut to four
+accesses and the FIFO to two entries.
+
+3.3 Properties
+--------------
+
+The checks are listed below by the name the checker reports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Check
+     - Kind
+     - Meaning
+   * - line in two ways
+     - invariant
+     - At most one way of the set holds a line
+   * - reserved way victimized
+     - assertion
+     - A victim is never a reserved way
+   * - line in two entries
+     - invariant
+     - At most one PRT entry per line
+   * - way reserved exactly by its entry, entry line matches its way
+     - invariant
+     - Reservation and entry agree
+   * - open entry marks arrived sectors valid
+     - invariant
+     - Fill rule of an open entry
+   * - valid sector holds the newest write
+     - invariant
+     - No stale valid data
+   * - load returns a younger write, load older than its own store
+     - assertion
+     - Data of every lane read at D1, hit or replay
+   * - fill for a free entry, fill for a sector not requested
+     - error
+     - Unexpected fills
+   * - memory request FIFO overflow
+     - assertion
+     - An access never meets a full FIFO at T2
+   * - waiter list overflow, replay of a free waiter record, entry retires
+       with replays left, waiter record on a live list
+     - assertion, invariant
+     - Waiter list and replay order
+   * - lane written back twice, accepted lanes owed match waiter records
+     - assertion, invariant
+     - Every accepted load lane is returned exactly once
+
+Deadlock is checked by stuttering detection. Apart from the restart of a
+drained run, every path is finite, so a state that cannot drain is reported as
+a deadlock. This is why the model needs no liveness property.
+
+3.4 Left out
+------------
+
+The parts of the block outside the model are listed below.
+
+================================== ==============================================
+Left out                           Reason
+================================== ==============================================
+FENCE                              Its T2 update is the close and clear of the
+                                   message model, forwarded as any T2 write
+Writeback port stall               Writeback is always ready
+Request queue, coalescer passes    One access per request, on one line
+A fill paired with an access       Every fill goes alone (decision 8)
+Partial forwarding                 T2 always sees the previous T2 write. No run
+                                   without forwarding was made
+Shared memory, errors, reset       Outside the tag and PRT protocol
+Runs longer than four accesses     Cut for run time
+================================== ==============================================
+
+4. Decisions
+============
+
+Writing the models required the decisions below. Each is allowed by the plan,
+and the ones marked as new are not stated there.
+
+==== ======================================================== =================
+No.  Decision                                                 Status
+==== ======================================================== =================
+1    A rejected access rejects every lane of the access,      New
+     including lanes on valid sectors.
+2    An LD on a line whose entry is closed is rejected even   Stated
+     when every needed sector is valid.
+3    An LD on a line whose open entry has every requested     New
+     sector arrived is served if every needed sector is
+     valid and rejected otherwise.
+4    An allocating LD serves the lanes on valid sectors at    New
+     once, and its waiter holds only the lanes on missing
+     sectors, as for a merge. The read names only the
+     missing sectors. An LD_BYPASS waiter holds every lane.
+5    A way holds a line only while it is reserved or has a    New
+     valid sector. Otherwise it is empty and its tag never
+     matches. The one-match assertion counts only ways that
+     hold a line.
+6    A tag miss takes the pseudo-LRU way if unreserved, else  New
+     the other way if unreserved, else it is rejected. Loads
+     that hit, merge or allocate and LD_BYPASS allocations
+     point the pseudo-LRU bit at the other way. Stores leave
+     it.
+7    A merge that needs sectors not yet requested enqueues    New
+     one read for only those sectors, with the entry's id.
+8    Hit or miss is known only at T2, so C cannot pair a      New
+     fill with a miss or a store without a hit. A fill is
+     paired only with an access whose opcode never uses the
+     banks (LD_BYPASS, FENCE), and goes alone otherwise. The
+     pipeline model sends every fill alone.
+9    C takes a fill first, then the next replay (lowest       New
+     numbered entry, its list in order), then a new access.
+10   A fill updates arrived and valid bits at its T2 and      New
+     writes the row at its D1. Replays of the entry start at
+     C in the cycle after that T2 at the earliest.
+11   C admits a new access only when the FIFO's free slots    New, from the
+     exceed the accesses at T1 and T2. Each access enqueues   counterexample
+     at most one request.                                     in section 6
+12   A waiter record is freed at its replay's T2. The entry   New
+     and the way's reservation end at the T2 of the last
+     replay.
+13   Every field written at T2 is forwarded to the access at  Stated
+     T1: tag, valid and reserved bits, pseudo-LRU bit, entry
+     state, line, way, sectors requested and arrived, waiter
+     lists and free records.
+14   A FENCE leaves C once the write count is zero. Its own   New
+     warp's stores have passed T2 before the FENCE is sent,
+     because a warp sends a request only after the previous
+     one is accepted.
+==== ======================================================== =================
+
+5. Results
+==========
+
+Both models were run with ``run_models.sh`` on an eight-core machine shared
+with other jobs, with two checker threads. The results are listed below.
+
+=================== ============ ============ ========= ==========================
+Model               States       Rules fired  Run time  Result
+=================== ============ ============ ========= ==========================
+Message             95,451       343,813      9 s       No error, liveness proved
+Pipeline            707,261      1,803,176    31 s      No error, no deadlock
+=================== ============ ============ ========= ==========================
+
+To show that the checks can fail, each model was also run with one rule
+changed. The runs are listed below. Every run that found an error stopped in
+three seconds or less.
+
+======================================== ================================== ========
+Change                                   First error                        States
+======================================== ================================== ========
+Store to a line with an entry writes     load returns a younger write       3,607
+the valid words of the row
+Fill data read at fill time, not at      load returns a younger write       619
+the read's arrival
+FENCE does not wait for acknowledgements FENCE passes an unacknowledged     58
+                                         write
+LD_BYPASS allowed on a line with an      waiter sectors requested           17
+entry
+Store does not close the entry           valid sector holds the newest      218
+                                         write
+FENCE keeps the valid bits               none                               102,720
+Merge onto an entry whose sectors have   none (message model)               96,757
+all arrived
+Victim ignores reserved bits             reserved way victimized            21,693
+A tag match on a partial miss takes a    line in two ways                   33,151
+victim
+Merge onto an entry whose sectors have   waiter list overflow               79,484
+all arrived
+C checks only that the FIFO is not full  memory request FIFO overflow       155
+Store keeps the valid bits of an entry   valid sector holds the newest      22,054
+                                         write
+Fill of a closed entry marks sectors     valid sector holds the newest      2,074
+valid                                    write
+Entry retires at its first replay        waiter record on a live list       5,515
+LD merges onto a closed entry            load older than its own store      77,069
+LD hits on a line with a closed entry    none                               707,261
+======================================== ================================== ========
+
+Three changes found nothing, and each says something about the rules:
+
+- With one L1 and no other writer, the line stays coherent with memory for its
+  own writes, so the FENCE invalidation cannot be observed. The FENCE must be
+  tested with writes that reach memory from outside the block.
+- A merge onto an entry whose sectors have all arrived is harmless to data in
+  the message model, which replays atomically. The pipeline model shows that it
+  breaks the waiter list, so the rule is needed for the replay order.
+- A hit on a line whose entry is closed returns correct data, because the
+  close clears the valid bits of the stored sectors. The rule that matters is
+  that no load merges onto a closed entry. Rejecting the hit too (decision 2)
+  is kept as the simpler rule.
+
+6. Counterexamples and Directed Tests
+=====================================
+
+Each counterexample is listed below with the directed test that should
+reproduce it. Warps are W0 and W1, and X, Y and Z are lines of one set. The
+first comes from a rule that the plan left out, and the others from rules
+already stated.
+
+==== ===================================================== ==========================================
+No.  Counterexample                                        Directed test
+==== ===================================================== ==========================================
+1    With memory not taking requests, W1 stores to X in    Hold the memory request port not ready,
+     cycle 1 and W0 misses on Y in cycle 2. In cycle 4     fill the FIFO to two below its depth, and
+     the FIFO holds the store, Y's read is at T2, and C    send three stores or misses from two
+     admits W1's miss on X because one slot is free. The   warps back to back. No request is lost
+     miss meets a full FIFO at its T2.                     or rejected, and C stalls the third.
+2    W1 misses on X and W0 stores to X, closing X's        Miss on X, store to X, miss on Z, return
+     entry with its fill held. W1 misses on Z, which       Z's fill only, then miss on Y. Y is
+     fills and replays, then misses on Y. The victim is    rejected. X's fill and replay then
+     the pseudo-LRU way, which X still reserves.           complete with the old value.
+3    W1 misses on Z sector 0, which fills and replays.     Partial-line miss then a load of both
+     W1 then loads both sectors of Z. The miss on sector   sectors, with a store between them. Z
+     1 takes a victim way, and Z sits in two ways.         keeps one way and every read is newest.
+4    W1 misses on X and on Y, both fill, and their         Return a fill and, while its replays are
+     replays are pending. Loads of both sectors of Y       pending, send loads that need a sector
+     from both warps merge onto Y's entry and overflow     not requested. They are rejected, then
+     its waiter list.                                      miss and complete after the retire.
+5    W1 misses on X and W0 merges. The fill arrives        Miss and merge, fill returned, then a
+     (sector valid, replays pending), W1 stores to X and   store from one warp and a load from the
+     W0 loads X. The stored sector stayed valid with the   other before the replays. The older
+     old data.                                             loads return the old value, the younger
+                                                           load is rejected and then returns the
+                                                           store's value.
+6    W1 misses on X sector 0 and W0 merges both sectors.   Store between a miss and its fill, with
+     W1 stores to X before the fill of sector 0, and       a second read outstanding. After the
+     the fill of the closed entry marks the sector valid   retire, a load of X misses and returns
+     with the old data.                                    the store's value.
+7    W1 misses on both sectors of X and W0 merges sector   Several waiters on one entry. The entry
+     0. After the fill both load X again. The entry        retires only after the last replay, and
+     retires at its first replay and the second record     every lane is written back once.
+     is orphaned.
+8    W0 misses on both sectors of Y, W1 stores to Y        Load, store and load of Y with the fill
+     sector 0 and then loads it before the fill. The       held. The second load is rejected and
+     load merges onto the closed entry and returns the     then returns the store's value.
+     fill data, older than its own store.
+9    W0 misses on X and then stores to X. Memory reads     Load miss then store from one warp, with
+     the fill data when it answers, after the write.       the fill delayed past the write. The load
+                                                           returns the old value.
+10   W1 misses on X and W0 stores to X. The store writes   Store from another warp while a miss is
+     the row, and the replay returns a value younger than  pending. The older load returns the old
+     its load.                                             value.
+11   An LD_BYPASS on a line with an open entry replaces    LD_BYPASS while an entry of its line is
+     the entry's requested sectors, and a pending fill     open or closed. It is rejected.
+     names a sector no longer requested.
+==== ===================================================== ==========================================
