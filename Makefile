@@ -174,9 +174,10 @@ $(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(
 # Synthesis and timing, full size, run outside CI
 # ============================================================================
 
+SYNTH_TOPS   ?= single dual l1
+
 synth:
-	syn/synth.sh single
-	syn/synth.sh dual
+	@for top in $(SYNTH_TOPS); do syn/synth.sh $$top || exit 1; done
 
 # ============================================================================
 # Layout and gate-level runs at reduced size, run outside CI

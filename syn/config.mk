@@ -4,8 +4,8 @@
 
 # FLOW_VARIANT selects the variant, either single or dual, and YWS_UNIT
 # one unit of it for a unit layout. Without YWS_UNIT the top is built.
-ifeq ($(filter single dual,$(FLOW_VARIANT)),)
-  $(error FLOW_VARIANT must be single or dual, got '$(FLOW_VARIANT)')
+ifeq ($(filter single dual l1,$(FLOW_VARIANT)),)
+  $(error FLOW_VARIANT must be single, dual or l1, got '$(FLOW_VARIANT)')
 endif
 
 YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
@@ -31,7 +31,11 @@ else
   export DESIGN_NAME      = yws_$(YWS_UNIT)
 endif
 
-export VERILOG_FILES      = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl/yws.f))
+ifeq ($(FLOW_VARIANT),l1)
+  export VERILOG_FILES    = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl/l1/yws_l1.f))
+else
+  export VERILOG_FILES    = $(addprefix $(YWS_ROOT)/,$(shell cat $(YWS_ROOT)/rtl/yws.f))
+endif
 export VERILOG_DEFINES   += -D YWS_ASAP7
 export SDC_FILE           = $(YWS_ROOT)/syn/constraints.sdc
 
@@ -85,11 +89,17 @@ export ABC_AREA           = 1
 export TMPDIR             = /tmp
 
 # ============================================================================
-# Register file macros
+# RAM macros
 # ============================================================================
 
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+# The L1 keeps its waiter records in 1R1W register-file tiles
+ifeq ($(FLOW_VARIANT),l1)
+  export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+  export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+endif
 export GDS_ALLOW_EMPTY    = fake.*
 
 # ============================================================================

@@ -34,10 +34,10 @@ set_load         4.0                                [all_outputs]
 # Reset
 # ============================================================================
 
-# The exceptions apply to the variant tops only. A unit laid out on its own
+# The exceptions apply to the variant tops and the L1 top only. A unit laid out on its own
 # is reset from a synchronized net, so its rst_n port is an ordinary input
 # with the port delays above, and recovery and removal are timed from it.
-if { [current_design] in {yws_single yws_dual} } {
+if { [current_design] in {yws_single yws_dual yws_l1} } {
 
   # rst_n is a static asynchronous reset whose release passes through
   # yws_reset_sync, so no path from the port is timed.

@@ -5,8 +5,8 @@
 set -euo pipefail
 
 variant=${1:-}
-if [[ $variant != single && $variant != dual ]]; then
-  echo "usage: syn/synth.sh single|dual" >&2
+if [[ $variant != single && $variant != dual && $variant != l1 ]]; then
+  echo "usage: syn/synth.sh single|dual|l1" >&2
   exit 2
 fi
 
@@ -61,10 +61,12 @@ area=$(awk '/Chip area for (top )?module/ {value = $NF} END {print value}' "$sta
 # The hierarchy summary gives the count of the whole top, submodules included
 cells=$(awk -v top="yws_$variant" '$NF == top && $1 ~ /^[0-9]+$/ {value = $1} END {print value}' "$stat")
 macros=$(awk '$NF == "fakeram7_256x32" {value = $1} END {print value + 0}' "$stat")
+regfiles=$(awk '$NF == "fakeregfile_64x64" {value = $1} END {print value + 0}' "$stat")
 [[ -n $area && -n $cells ]] || fail "no area or cell count in $stat"
 
 echo "== yws_$variant synthesis"
-printf '%-24s %s\n' "cells" "$cells" "area (um2)" "$area" "fakeram7_256x32 macros" "$macros"
+printf '%-24s %s\n' "cells" "$cells" "area (um2)" "$area" "fakeram7_256x32 macros" "$macros" \
+  "fakeregfile_64x64 tiles" "$regfiles"
 grep -h "Elapsed time" "$logs"/1_*.log | sed 's/^/run: /'
 
 # Latches and loops only warn in the flow, so they are listed here
