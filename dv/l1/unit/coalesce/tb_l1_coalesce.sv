@@ -920,6 +920,29 @@ module tb_l1_coalesce
              last_handshake_cycle - first_handshake_cycle + 1);
   endtask
 
+  // Lane i names word i mod n of one bank, so every word is broadcast to
+  // interleaved lanes. With n = 2 this is even lanes on one word and odd
+  // lanes on another, which must take two passes and not one per lane.
+  task automatic test_interleaved();
+    for (int n = 1; n <= NUM_LANES; n++) begin
+      for (int store = 0; store < 2; store++) begin
+        l1_areq_t areq;
+        request_t request;
+        areq = base_request(store ? OP_ST_SHARED : OP_LD_SHARED);
+        areq.mask = '1;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          areq.bank[lane] = bank_t'(n % NUM_BANKS);
+          areq.row[lane]  = shared_row_t'(lane % n);
+        end
+        request = finish_request(areq);
+        if (request.passes != n) $fatal(1, "interleaved request built with %0d words", n);
+        request_queue.push_back(request);
+      end
+    end
+    set_knobs(100, 0, 0, 100, 100, 100, 100);
+    drain("interleaved words");
+  endtask
+
   task automatic test_empty();
     for (int k = 0; k < 60; k++) request_queue.push_back(make_empty());
     set_knobs(60, 0, 0, 50, 50, 50, 100);
@@ -1003,6 +1026,7 @@ module tb_l1_coalesce
     repeat (requests * 2) @(negedge clk);
     if (mid_reset) begin
       apply_reset(3);
+      set_knobs(100, 100, 100, 100, 100, 100, 100);
       for (int k = 0; k < requests / 2; k++) begin
         request_queue.push_back(make_global(random_global_op(), $urandom_range(1, LINE_POOL), 85, 10
                                 ));
@@ -1010,6 +1034,9 @@ module tb_l1_coalesce
         if (k % 2 == 0) fill_queue.push_back(make_fill());
         if (k % 3 == 0) replay_queue.push_back(make_replay());
       end
+      @(negedge clk);
+      #2;
+      if (!req_co_valid_a) $fatal(1, "no request in the first cycle after reset");
       set_knobs(80, 60, 50, 75, 75, 75, 70);
     end
     drain("random");
@@ -1052,6 +1079,7 @@ module tb_l1_coalesce
 
     test_throughput();
     test_global();
+    test_interleaved();
     test_shared();
     test_empty();
     test_fill();
