@@ -325,8 +325,10 @@ word, the highest of them is written, for global and shared stores alike.
 ---------
 
 Each way of each set holds a tag, a valid bit per sector and a reserved bit. A
-line is held in at most one way. Lines are never dirty, since every store is
-written through.
+way holds its line only while it is reserved or has a valid sector. Otherwise
+it is empty and its tag never matches, so a FENCE leaves every unreserved way
+empty. A line is held in at most one way. Lines are never dirty, since every
+store is written through.
 
 A PRT entry tracks one line with reads outstanding. It holds the line, the
 reserved way, the sectors requested and the sectors arrived, its waiters, and a
@@ -337,7 +339,12 @@ when every requested sector has arrived. A line has at most one entry, and the
 entry's way stays reserved until the entry retires.
 
 A waiter holds the warp, tag, destination, lanes and word of each lane of a
-load waiting for a fill.
+load waiting for a fill. The waiter of an LD holds only its lanes on missing
+sectors, and the waiter of an LD_BYPASS holds every lane.
+
+The rules of sections 4 and 5 were checked on small configurations by the
+models of the Yucay-WS L1 Protocol Models, which also fixed the details that
+sections 4.2, 4.3 and 7.3 state.
 
 4.2 Decisions
 -------------
@@ -368,11 +375,18 @@ No entry, some needed sector misses           Hit lanes served. An entry (open) 
                                               and ``REJECT_WAITER`` that applies.
 ============================================= =================================================
 
+A reject of an LD never includes a lane on a valid sector, except for
+``REJECT_CLOSED``, which rejects every lane of the access. An LD_BYPASS access
+is accepted or rejected as a whole. A READ names only sectors that its entry has not requested before, with the
+entry as ``id``.
+
 A miss whose tag is held reserves that way and keeps its valid sectors. Only a
-miss whose tag is not held takes a victim, chosen by a pseudo-LRU among the
-unreserved ways of the set. The victim gets the new tag and loses every valid
-bit, and no write is needed since it is never dirty. Which unreserved way is
-chosen is left to the implementation, and ``REJECT_WAY`` means that all four
+miss whose tag is not held takes a victim, chosen by a tree pseudo-LRU among
+the unreserved ways of the set. The victim gets the new tag and loses every
+valid bit, and no write is needed since it is never dirty. An LD that is served
+or waits, and an LD_BYPASS that allocates, make their way the most recently
+used. Stores leave the pseudo-LRU unchanged. Which unreserved way is chosen is
+otherwise left to the implementation, and ``REJECT_WAY`` means that all four
 ways of the set are reserved.
 
 The other global operations are decided as follows:
@@ -394,14 +408,16 @@ Shared accesses and requests with no performed lane are never rejected.
 4.3 Fills and replays
 ---------------------
 
-A fill marks its sectors arrived and writes its data into the entry's row,
-whether or not the fill carries an error. When the entry is open and the fill
-has no error, its sectors become valid. When the entry becomes complete, its
-waiters are replayed one at a time. A replay reads its lanes from the entry's
-row and writes them back, and the last replay retires the entry and ends the
-way's reservation. The data a waiter returns is therefore the data of the fills
-of its entry, whatever the entry's state and whatever has been stored to the
-line since.
+A fill is decided like an access. It marks its sectors arrived and, one cycle
+later, writes its data into the entry's row, whether or not the fill carries an
+error. When the entry is open and the fill has no error, its sectors become
+valid. When the entry becomes complete, its waiters are replayed one at a time,
+the first no earlier than the cycle after the fill's decision, in an order
+left to the implementation. A replay reads its lanes from the entry's row and
+writes them back. Each waiter is freed at its replay's decision, and the
+decision of the last replay retires the entry and ends the way's reservation.
+The data a waiter returns is therefore the data of the fills of its entry,
+whatever the entry's state and whatever has been stored to the line since.
 
 5. Ordering
 ===========
@@ -446,7 +462,9 @@ of a FENCE is offered:
   FENCE's decision, or from stores accepted after it.
 
 A FENCE waits for writes only. Reads outstanding at the FENCE complete
-normally and their waiters get their data. Fills, waiter replays and write
+normally and their waiters get their data. The invalidation can only be seen
+with data that other agents write, because the cached copy of a line always
+holds the block's own writes. Fills, waiter replays and write
 acknowledgements pass a waiting FENCE, but requests behind it wait with it.
 
 5.4 Writeback order
@@ -528,6 +546,9 @@ and both are correct.
    * - Fill and access on one bank
      - Never in one cycle. A fill is written beside an access only when they
        share no bank, and otherwise waits (section 7.4).
+   * - Global accesses while the memory request FIFO is nearly full
+     - Each is formed only with a slot reserved for it. The others wait at
+       formation, and no request is rejected or lost.
    * - Two fills of one entry
      - Any order. The entry is complete when the last requested sector arrives.
    * - Fill of an entry closed by a store or a FENCE
@@ -656,9 +677,12 @@ replays or write acknowledgements, so none can close a cycle of waits.
 
 * No accept slot or writeback record is free. They free as the accept and
   writeback ports drain.
-* A global access needs a memory request slot and none is free. Slots free as
-  the memory request port drains, and none is given while more than 1,015
-  writes are unacknowledged.
+* A global access needs a memory request slot and none is free. Every global
+  access reserves one slot as it is formed and sends at most one request, so a
+  decided request never meets a full FIFO and a miss or a store is never
+  rejected or dropped for lack of space. An unused slot is returned at the
+  decision. Slots free as the memory request port drains, and none is given
+  while more than 1,015 writes are unacknowledged.
 * A FENCE waits for acknowledgements (section 5.3).
 
 A writeback record is reserved for every load between formation and decision,
@@ -668,8 +692,11 @@ accepted.
 7.4 Fill bound
 --------------
 
-A fill at the head of the fill buffer is written with an access that uses
-none of its banks, or alone when no access is formed. After waiting
+A fill at the head of the fill buffer is written with an access none of whose
+lanes lies in a bank that the fill writes, or alone when no access is formed.
+Whether an access hits is known only at its decision, so the test uses the
+banks of every lane of the access, and a FENCE or an empty access always takes
+the fill along. After waiting
 ``FILL_WAIT_LIMIT`` cycles it takes the next cycle alone. So every fill is
 written within ``FILL_WAIT_LIMIT + 1`` cycles of reaching the head of the fill
 buffer, and ``l1_mem_fill_ready_m`` is never low for more than
