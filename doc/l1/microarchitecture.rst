@@ -102,7 +102,8 @@ Order Choice
 ===== ========================================================================
 
 The fill also rides with the replay or the access of choices 2 and 3 when the
-banks of its sectors and the banks of the access's lanes do not overlap. The
+banks of its sectors and the banks of the access's lanes do not overlap. Hit
+or miss is known only at T2, so every lane counts, even one that will miss. The
 overlap is formed from registered inputs, the fill's sectors against the top
 two bank bits of every lane, so it adds one AND and one reduction behind the
 grouping. A FENCE or an empty access uses no bank and always takes the fill
@@ -117,7 +118,10 @@ clears whenever it goes, so every fill is written within
 An access takes its reservations with one-cycle pulses as it leaves C. The
 first access of every request takes an accept slot, the first access of a load
 also takes a writeback record, a replay takes a record and every global access
-takes a memory request slot. An access whose reservation is not available
+takes a memory request slot. A global access pushes at most one request, so
+the slots reserved for the accesses in T1 and T2 keep every push inside the
+FIFO. Checking only that the FIFO is not full at C would let a third access
+meet a full FIFO at T2. An access whose reservation is not available
 stays in C. A replay that waits for a record lets an access of the head request
 go ahead if that access needs nothing unavailable.
 
@@ -177,11 +181,13 @@ cycle, so a missing path shows up as an assertion.
 5.3 Replays and retirement
 --------------------------
 
-When a fill completes an open or closed entry, the PRT walks the entry's list
-and offers one waiter per cycle on the replay port, with the entry's row and a
-flag on the last waiter. A replay passes T1 and T2 without a decision, reads
-its lanes' words from the row at D1 and is freed as it passes T2. The last
-replay retires the entry and clears the way's reserved bit.
+When a fill completes an open or closed entry at T2, the PRT walks the entry's
+list and offers one waiter per cycle on the replay port, with the entry's row
+and a flag on the last waiter. The first replay reaches C no earlier than the
+cycle after the fill's T2, so it reads the row after the fill has written it.
+A replay passes T1 and T2 without a decision, reads its lanes' words from the
+row at D1 and frees its waiter record as it passes T2. The last replay retires
+the entry and clears the way's reserved bit.
 
 5.4 Progress hold
 -----------------
