@@ -93,3 +93,44 @@ the test or run that covers it. Test names are top-level tests of
        model of the testbench takes a read's data when the read arrives.
      - ``store_pending_fill`` (LD X miss, then ST X from one warp, with the
        fill delayed past the write)
+
+3. Findings of the Protocol Models
+==================================
+
+The message and pipeline models of the Yucay-WS L1 Protocol Models (section 6)
+found the faults below in rules that the plan left open. Their other
+counterexamples come from rules changed on purpose to show that the checks can
+fail, and each of them is a directed test of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 7 29 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1-PM-1
+     - With the memory request port not ready, W1 stores to X and W0 misses
+       on Y in the next cycle. Two cycles later the FIFO holds the store, Y's
+       read is at T2, and C admits W1's miss on X because one slot is free.
+       The miss meets a full FIFO at T2, and a request is lost or the miss
+       must be rejected for space.
+     - High
+     - Every global access reserves a memory request slot at C and pushes at
+       most one request. An unused slot is returned at T2.
+     - Memory interface checker (no push into a full FIFO), coalescer
+       checker (slot taken only when free), ``random_stress`` (memory request
+       port held not ready), pipeline model
+   * - L1-PM-2
+     - The plan pairs a fill with an access that uses no banks, such as a
+       miss or a store without a hit. Hit and miss are known only at T2, so C
+       cannot tell, and a fill paired with what turns out to be a hit writes
+       a bank that the hit reads in the same cycle.
+     - Medium
+     - C pairs a fill only with an access none of whose lanes lies in a bank
+       the fill writes, hit or miss. Otherwise the fill waits, and after
+       ``FILL_WAIT_LIMIT`` cycles it takes a cycle alone.
+     - Coalescer checker (fill wait bound, urgent fill alone), data array
+       checker (one use per bank and cycle), ``perf_miss_stream``
