@@ -157,6 +157,12 @@ ifeq ($(YWS_DIE_SIDE),)
 else
   export DIE_AREA         = 0 0 $(YWS_DIE_SIDE) $(YWS_DIE_SIDE)
   export CORE_AREA        = 2 2 $(shell expr $(YWS_DIE_SIDE) - 2) $(shell expr $(YWS_DIE_SIDE) - 2)
+
+  # Routability-driven placement of the collector units at 4 % utilization
+  # kept reverting to its snapshot for an hour over 0.3 % of tiles at the
+  # pin-dense edges, so these modules are placed for wire length only and the
+  # routers resolve the edge congestion.
+  export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 # Macros packed halo to halo leave no row near the pins in the middle of a
