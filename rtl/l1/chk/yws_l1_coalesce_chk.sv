@@ -292,6 +292,40 @@ module yws_l1_coalesce_chk
   else $error("fill held in a cycle with no access");
 
   // ==========================================================================
+  // Store data and words
+  // ==========================================================================
+
+  // The head record of the previous cycle is the one that formed the access
+  // now in T1. A later lane overwrites an earlier one on the same word.
+  logic       store_t1_data;
+  line_data_t routed_data;
+  bank_mask_t routed_words;
+
+  assign store_t1_data = co_tag_valid_c && (co_tag_access_c.kind != ACCESS_REPLAY) &&
+      ((co_tag_access_c.op == OP_ST) || (co_tag_access_c.op == OP_ST_SHARED));
+
+  always_comb begin
+    routed_data  = '0;
+    routed_words = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (co_tag_access_c.mask[lane]) begin
+        routed_data[co_tag_access_c.bank[lane]]  = areq_q.data[lane];
+        routed_words[co_tag_access_c.bank[lane]] = 1'b1;
+      end
+    end
+  end
+
+  a_words_of_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    co_tag_valid_c |-> co_tag_access_c.words == routed_words)
+  else $error("access words differ from the banks of its lanes");
+
+  a_store_highest_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_t1_data |-> co_tag_access_c.data == routed_data)
+  else $error("store data not from the highest lane of each word");
+
+  // ==========================================================================
   // Events
   // ==========================================================================
 
