@@ -470,18 +470,24 @@
     check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 1);
     check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 1);
 
-    // Other lines of the set, then a store across both sector groups
+    // A store across both sector groups, then every needed sector hits
+    issue(strided(2, 0, OPCODE_ST, base + 44, 4, lane_range(0, 7)));
+    wait_idle(DRAIN);
+    clear_counters();
+    issue(strided(3, 0, OPCODE_LD, base, 4, lane_range(0, 23)));
+    wait_idle(DRAIN);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 3);
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 0);
+    check_reg("MEM_READS", ADDR_MEM_READS, 0);
+
+    // The other ways of the set filled, and the line stored to again
     for (int other = 1; other <= 3; other++) begin
-      issue(strided(2, other, OPCODE_LD, line_base(13, 3 + other), 4, '1));
+      issue(strided(4, other, OPCODE_LD, line_base(13, 3 + other), 4, '1));
     end
     wait_idle(DRAIN);
-    issue(strided(3, 0, OPCODE_ST, base + 44, 4, lane_range(0, 7)));
+    issue(strided(5, 0, OPCODE_ST, base + 28, 4, lane_range(0, 3)));
     wait_idle(DRAIN);
-
-    // Every needed sector valid, with the stored words
-    issue(strided(4, 0, OPCODE_LD, base, 4, lane_range(0, 23)));
-    wait_idle(DRAIN);
-    issue(strided(4, 1, OPCODE_LD, base + 44, 4, lane_range(0, 7)));
+    issue(strided(6, 0, OPCODE_LD, base, 4, '1));
     wait_idle(DRAIN);
   endtask
 
@@ -778,8 +784,6 @@
     addr_t   store_line;
     l1_req_t req;
     longint  ack_cycle;
-    longint  fence_cycle;
-    int      index;
     knobs_directed();
     store_line = line_base(1, 9);
     for (int warp = 1; warp < NUM_WARPS; warp++) preload_line(line_base(warp, 10));
