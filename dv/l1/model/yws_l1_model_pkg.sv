@@ -13,6 +13,7 @@ package yws_l1_model_pkg;
   localparam int SHARED_WORDS = 1 << SHARED_WORD_W;
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int MESSAGE_LIMIT = 100;
+  localparam int ACCEPT_DELAY_MIN = 6;
 
   // ==========================================================================
   // Records
@@ -182,6 +183,8 @@ package yws_l1_model_pkg;
     int                accepts;
     int                op_requests                [           8];
     int                expected_error_count       [ERROR_CAUSES];
+    int                fills_with_error;
+    int                acks_with_error;
     int                lanes_checked;
     int                lanes_unknown;
     int                lanes_error_fill;
@@ -189,7 +192,9 @@ package yws_l1_model_pkg;
     int                reads_seen;
     longint            first_request_cycle;
     longint            last_request_cycle;
+    longint            first_accept_cycle;
     longint            last_accept_cycle;
+    longint            first_writeback_cycle;
     longint            last_writeback_cycle;
     longint            latency_min;
     longint            latency_max;
@@ -260,32 +265,38 @@ package yws_l1_model_pkg;
         window_base[warp] = 0;
         window_size[warp] = 0;
       end
-      traffic        = 0;
-      writes_planned = 0;
-      writes_sent    = 0;
-      acks           = 0;
-      stray_acks     = 0;
+      traffic          = 0;
+      writes_planned   = 0;
+      writes_sent      = 0;
+      acks             = 0;
+      stray_acks       = 0;
+      fills_with_error = 0;
+      acks_with_error  = 0;
+      foreach (op_requests[op]) op_requests[op] = 0;
+      foreach (expected_error_count[cause]) expected_error_count[cause] = 0;
       clear_stats();
     endfunction
 
+    // Throughput and latency figures restart here
+
     function void clear_stats();
-      requests             = 0;
-      fresh_requests       = 0;
-      accepts              = 0;
-      lanes_checked        = 0;
-      lanes_unknown        = 0;
-      lanes_error_fill     = 0;
-      writes_checked       = 0;
-      reads_seen           = 0;
-      first_request_cycle  = -1;
-      last_request_cycle   = -1;
-      last_accept_cycle    = -1;
-      last_writeback_cycle = -1;
-      latency_min          = -1;
-      latency_max          = -1;
-      latency_count        = 0;
-      foreach (op_requests[op]) op_requests[op] = 0;
-      foreach (expected_error_count[cause]) expected_error_count[cause] = 0;
+      requests              = 0;
+      fresh_requests        = 0;
+      accepts               = 0;
+      lanes_checked         = 0;
+      lanes_unknown         = 0;
+      lanes_error_fill      = 0;
+      writes_checked        = 0;
+      reads_seen            = 0;
+      first_request_cycle   = -1;
+      last_request_cycle    = -1;
+      first_accept_cycle    = -1;
+      last_accept_cycle     = -1;
+      first_writeback_cycle = -1;
+      last_writeback_cycle  = -1;
+      latency_min           = -1;
+      latency_max           = -1;
+      latency_count         = 0;
     endfunction
 
     function void forget_request(yws_l1_request item);
@@ -542,6 +553,7 @@ package yws_l1_model_pkg;
       end
       item = pending.pop_front();
       accepts++;
+      if (first_accept_cycle < 0) first_accept_cycle = cycle;
       last_accept_cycle = cycle;
 
       // Order and reject mask
@@ -556,12 +568,13 @@ package yws_l1_model_pkg;
              item.cycle
              ));
       end
-      if (cycle <= item.cycle) begin
+      if (cycle < item.cycle + longint'(ACCEPT_DELAY_MIN)) begin
         fail($sformatf(
-             "cycle %0d: accept in the cycle of its request (warp %0d tag %0d)",
+             "cycle %0d: accept of warp %0d tag %0d %0d cycles after its request",
              cycle,
              acc.warp,
-             acc.tag
+             acc.tag,
+             cycle - item.cycle
              ));
       end
       allowed = can_reject(item.op) ? item.performed : '0;
@@ -681,6 +694,7 @@ package yws_l1_model_pkg;
       int               key;
       yws_l1_early_lane lane_seen;
 
+      if (first_writeback_cycle < 0) first_writeback_cycle = cycle;
       last_writeback_cycle = cycle;
       if (wb.mask == '0) begin
         fail($sformatf(
@@ -968,6 +982,7 @@ package yws_l1_model_pkg;
 
     function void fill(l1_fill_t f, longint cycle);
       yws_l1_error_fill record;
+      if (f.error) fills_with_error++;
       if (!f.error || !read_line.exists(int'(f.id))) return;
       record         = new();
       record.line    = read_line[int'(f.id)];
@@ -982,6 +997,7 @@ package yws_l1_model_pkg;
     function void ack(logic error, longint cycle);
       if (writes_sent > acks) begin
         acks++;
+        if (error) acks_with_error++;
         if (writes_sent == acks) unacked.delete();
       end else begin
         stray_acks++;
