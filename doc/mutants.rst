@@ -266,7 +266,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M18
      - rtl/yws_writeback.sv
-     - 265
+     - 262
      - ``assign urgent_target = bank_head_target[b] & head_urgent;``
      - ``assign urgent_target = bank_head_target[b] | head_urgent;``
      - bitand_to_or
@@ -275,7 +275,7 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - M19
      - rtl/yws_writeback.sv
-     - 270
+     - 267
      - ``assign candidate_above = candidate & priority_q;``
      - ``assign candidate_above = candidate | priority_q;``
      - bitand_to_or

@@ -22,9 +22,9 @@ module yws_collector
     output logic   [NUM_WARPS-1:0] oc_cu_held_x,
     input  row_t   [NUM_WARPS-1:0] wc_oc_reg_base_x,
 
-    // Register-file reads, registered requests in C2, data in C3
-    output logic      [NUM_BANKS-1:0] oc_rf_read_valid_c2,
-    output row_t      [NUM_BANKS-1:0] oc_rf_read_row_c2,
+    // Register-file reads, requests in C1, data in C3
+    output logic      [NUM_BANKS-1:0] oc_rf_read_valid_c1,
+    output row_t      [NUM_BANKS-1:0] oc_rf_read_row_c1,
     input  row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c3,
 
     // Bank sharing with writeback
@@ -237,16 +237,14 @@ module yws_collector
       .NUM_BANKS(NUM_BANKS),
       .NUM_CU   (NUM_CU)
   ) u_bank_arb (
-      .clk                (clk),
-      .rst_n              (rst_n),
       .unit_pending_c1    (unit_pending_c1),
       .unit_bank_x        (unit_bank_x),
       .unit_row_x         (unit_row_x),
       .age_older_x        (age_older_x),
       .wb_oc_urgent_c1    (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1(oc_wb_read_grant_c1),
-      .oc_rf_read_valid_c2(oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2  (oc_rf_read_row_c2),
+      .oc_rf_read_valid_c1(oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1  (oc_rf_read_row_c1),
       .arb_grant_c1       (arb_grant_c1),
       .arb_conflict_c1    (arb_conflict_c1)
   );

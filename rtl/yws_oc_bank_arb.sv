@@ -8,9 +8,6 @@ module yws_oc_bank_arb
     parameter int NUM_BANKS = 4,
     parameter int NUM_CU    = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-
     // Pending reads
     input logic [NUM_CU-1:0][NUM_SRC-1:0]                unit_pending_c1,
     input logic [NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] unit_bank_x,
@@ -21,9 +18,9 @@ module yws_oc_bank_arb
     input  logic [NUM_BANKS-1:0] wb_oc_urgent_c1,
     output logic [NUM_BANKS-1:0] oc_wb_read_grant_c1,
 
-    // Register-file reads, registered at the end of C1
-    output logic [NUM_BANKS-1:0] oc_rf_read_valid_c2,
-    output row_t [NUM_BANKS-1:0] oc_rf_read_row_c2,
+    // Register-file reads, registered in the banks
+    output logic [NUM_BANKS-1:0] oc_rf_read_valid_c1,
+    output row_t [NUM_BANKS-1:0] oc_rf_read_row_c1,
 
     // Granted sources and unserved banks
     output logic [   NUM_CU-1:0][NUM_SRC-1:0] arb_grant_c1,
@@ -139,34 +136,7 @@ module yws_oc_bank_arb
   end
 
   assign oc_wb_read_grant_c1 = read_valid_c1;
-
-  // ==========================================================================
-  // Register-file request register
-  // ==========================================================================
-
-  // The RAM pins are driven from these flops in C2, so the arbiter ends here
-  logic [NUM_BANKS-1:0] read_valid_q;
-  row_t [NUM_BANKS-1:0] read_row_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_q <= '0;
-    end else begin
-      read_valid_q <= read_valid_c1;
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_row
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_row_q[b] <= '0;
-      end else if (read_valid_c1[b]) begin
-        read_row_q[b] <= read_row_c1[b];
-      end
-    end
-  end
-
-  assign oc_rf_read_valid_c2 = read_valid_q;
-  assign oc_rf_read_row_c2   = read_row_q;
+  assign oc_rf_read_valid_c1 = read_valid_c1;
+  assign oc_rf_read_row_c1   = read_row_c1;
 
 endmodule

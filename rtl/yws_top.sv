@@ -132,15 +132,15 @@ module yws_top
   perr_e                                       oc_cr_perr_x;
 
   // Register file
-  logic       [NUM_BANKS-1:0]                  oc_rf_read_valid_c2;
-  row_t       [NUM_BANKS-1:0]                  oc_rf_read_row_c2;
+  logic       [NUM_BANKS-1:0]                  oc_rf_read_valid_c1;
+  row_t       [NUM_BANKS-1:0]                  oc_rf_read_row_c1;
   row_data_t  [NUM_BANKS-1:0]                  rf_oc_read_data_c3;
   logic       [NUM_BANKS-1:0]                  wb_oc_urgent_c1;
   logic       [NUM_BANKS-1:0]                  oc_wb_read_grant_c1;
-  logic       [NUM_BANKS-1:0]                  wb_rf_write_valid_c2;
-  row_t       [NUM_BANKS-1:0]                  wb_rf_write_row_c2;
-  mask_t      [NUM_BANKS-1:0]                  wb_rf_write_mask_c2;
-  row_data_t  [NUM_BANKS-1:0]                  wb_rf_write_data_c2;
+  logic       [NUM_BANKS-1:0]                  wb_rf_write_valid_c1;
+  row_t       [NUM_BANKS-1:0]                  wb_rf_write_row_c1;
+  mask_t      [NUM_BANKS-1:0]                  wb_rf_write_mask_c1;
+  row_data_t  [NUM_BANKS-1:0]                  wb_rf_write_data_c1;
 
   // Writeback
   logic       [NUM_BANKS-1:0]                  wb_sb_release_valid_w;
@@ -478,8 +478,8 @@ module yws_top
       .oc_sch_cu_hint_i      (oc_sch_cu_hint_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_reg_base_x),
-      .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2     (oc_rf_read_row_c2),
+      .oc_rf_read_valid_c1   (oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1     (oc_rf_read_row_c1),
       .rf_oc_read_data_c3    (rf_oc_read_data_c3),
       .wb_oc_urgent_c1       (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1   (oc_wb_read_grant_c1),
@@ -514,13 +514,14 @@ module yws_top
       .BANK_ROWS(BANK_ROWS)
   ) u_regfile (
       .clk                 (clk),
-      .oc_rf_read_valid_c2 (oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2   (oc_rf_read_row_c2),
+      .rst_n               (rst_sync_n),
+      .oc_rf_read_valid_c1 (oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1   (oc_rf_read_row_c1),
       .rf_oc_read_data_c3  (rf_oc_read_data_c3),
-      .wb_rf_write_valid_c2(wb_rf_write_valid_c2),
-      .wb_rf_write_row_c2  (wb_rf_write_row_c2),
-      .wb_rf_write_mask_c2 (wb_rf_write_mask_c2),
-      .wb_rf_write_data_c2 (wb_rf_write_data_c2)
+      .wb_rf_write_valid_c1(wb_rf_write_valid_c1),
+      .wb_rf_write_row_c1  (wb_rf_write_row_c1),
+      .wb_rf_write_mask_c1 (wb_rf_write_mask_c1),
+      .wb_rf_write_data_c1 (wb_rf_write_data_c1)
   );
 
   // ==========================================================================
@@ -541,10 +542,10 @@ module yws_top
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
-      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
-      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
-      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
+      .wb_rf_write_valid_c1 (wb_rf_write_valid_c1),
+      .wb_rf_write_row_c1   (wb_rf_write_row_c1),
+      .wb_rf_write_mask_c1  (wb_rf_write_mask_c1),
+      .wb_rf_write_data_c1  (wb_rf_write_data_c1),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)

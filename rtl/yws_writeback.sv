@@ -28,11 +28,11 @@ module yws_writeback
     output logic [NUM_BANKS-1:0] wb_oc_urgent_c1,
     input  logic [NUM_BANKS-1:0] oc_wb_read_grant_c1,
 
-    // Register-file writes, chosen in C1 and applied in C2
-    output logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2,
-    output row_t      [NUM_BANKS-1:0] wb_rf_write_row_c2,
-    output mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c2,
-    output row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c2,
+    // Register-file writes, chosen in C1 and registered in the banks
+    output logic      [NUM_BANKS-1:0] wb_rf_write_valid_c1,
+    output row_t      [NUM_BANKS-1:0] wb_rf_write_row_c1,
+    output mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c1,
+    output row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c1,
 
     // Scoreboard release in the cycle of the RAM write, global warp numbers
     output logic     [NUM_BANKS-1:0] wb_sb_release_valid_w,
@@ -96,7 +96,6 @@ module yws_writeback
   logic        [ NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_winner;
   logic        [ NUM_BANKS-1:0]                bank_write;
   logic        [ NUM_BANKS-1:0]                write_q;
-  fifo_vec_t   [ NUM_BANKS-1:0]                winner_q;
 
   // Head fields for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -180,9 +179,8 @@ module yws_writeback
   // Candidate per FIFO
   // ==========================================================================
 
-  // A head chosen in C1 stays in the FIFO until its RAM write in C2, so the
-  // write data need not be copied. While it is in flight the entry behind
-  // it competes.
+  // A head chosen in C1 stays in the FIFO until its RAM write in C2. While
+  // it is in flight the entry behind it competes.
   for (genvar f = 0; f < NUM_FIFOS; f++) begin : g_cand
     logic wait_clear;
     logic wait_done;
@@ -252,9 +250,8 @@ module yws_writeback
     fifo_vec_t priority_q;
     row_addr_t winner_row;
     mask_t     winner_mask;
+    row_data_t winner_data;
     release_t  winner_release;
-    row_addr_t row_q;
-    mask_t     mask_q;
     release_t  release_q;
 
     for (genvar f = 0; f < NUM_FIFOS; f++) begin : g_target
@@ -301,53 +298,42 @@ module yws_writeback
     always_comb begin
       winner_row     = '0;
       winner_mask    = '0;
+      winner_data    = '0;
       winner_release = '0;
       for (int f = 0; f < NUM_FIFOS; f++) begin
         winner_row |= bank_winner[b][f] ? cand_row[f] : '0;
         winner_mask |= bank_winner[b][f] ? cand_entry[f].mask : '0;
+        winner_data |= bank_winner[b][f] ? cand_entry[f].data : '0;
         winner_release |= bank_winner[b][f] ? release_t'({cand_entry[f].warp, cand_entry[f].tag,
                                                           cand_count[f]}) : '0;
       end
     end
 
-    // C1 to C2 register
+    // Register-file write, registered in the bank
+    assign wb_rf_write_valid_c1[b] = bank_write[b];
+    assign wb_rf_write_row_c1[b]   = row_t'(winner_row);
+    assign wb_rf_write_mask_c1[b]  = winner_mask;
+    assign wb_rf_write_data_c1[b]  = winner_data;
+
+    // ========================================================================
+    // Release, C2
+    // ========================================================================
+
+    // write_q duplicates the bank's write valid flop, so the release falls
+    // in the cycle of the RAM write without a signal back from the bank.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        write_q[b]  <= 1'b0;
-        winner_q[b] <= '0;
+        write_q[b] <= 1'b0;
       end else begin
-        write_q[b]  <= bank_write[b];
-        winner_q[b] <= bank_write[b] ? bank_winner[b] : '0;
+        write_q[b] <= bank_write[b];
       end
     end
 
     always_ff @(posedge clk) begin
       if (bank_write[b]) begin
-        row_q     <= winner_row;
-        mask_q    <= winner_mask;
         release_q <= winner_release;
       end
     end
-
-    // ========================================================================
-    // RAM write and release, C2
-    // ========================================================================
-
-    // The FIFO head of the written entry is still in place, so its data
-    // reaches the RAM through a mux steered by the registered winner.
-    row_data_t write_data;
-
-    always_comb begin
-      write_data = '0;
-      for (int f = 0; f < NUM_FIFOS; f++) begin
-        write_data |= winner_q[b][f] ? fifo_head[f].data : '0;
-      end
-    end
-
-    assign wb_rf_write_valid_c2[b]  = write_q[b];
-    assign wb_rf_write_row_c2[b]    = row_t'(row_q);
-    assign wb_rf_write_mask_c2[b]   = mask_q;
-    assign wb_rf_write_data_c2[b]   = write_data;
 
     assign wb_sb_release_valid_w[b] = write_q[b];
     assign wb_sb_release_w[b]       = release_q;

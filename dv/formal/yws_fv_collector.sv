@@ -30,7 +30,7 @@ module yws_fv_collector
 
     input row_data_t [NUM_BANKS-1:0] rf_oc_read_data_c3,
     input logic      [NUM_BANKS-1:0] wb_oc_urgent_c1,
-    input logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2,
+    input logic      [NUM_BANKS-1:0] wb_rf_write_valid_c1,
 
     input logic [NUM_SCHED-1:0] alu_ws_credit_d,
     input logic [NUM_SCHED-1:0] sfu_ws_credit_d,
@@ -63,8 +63,8 @@ module yws_fv_collector
   logic      [NUM_SCHED-1:0]        oc_sch_cu_spare_i;
   logic      [NUM_SCHED-1:0]        oc_sch_cu_hint_i;
   logic      [NUM_WARPS-1:0]        oc_cu_held_x;
-  logic      [NUM_BANKS-1:0]        oc_rf_read_valid_c2;
-  row_t      [NUM_BANKS-1:0]        oc_rf_read_row_c2;
+  logic      [NUM_BANKS-1:0]        oc_rf_read_valid_c1;
+  row_t      [NUM_BANKS-1:0]        oc_rf_read_row_c1;
   logic      [NUM_BANKS-1:0]        oc_wb_read_grant_c1;
   logic      [NUM_SCHED-1:0]        ws_alu_valid_d;
   logic      [NUM_SCHED-1:0]        ws_sfu_valid_d;
@@ -96,8 +96,8 @@ module yws_fv_collector
       .oc_sch_cu_hint_i      (oc_sch_cu_hint_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_oc_reg_base_x),
-      .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2     (oc_rf_read_row_c2),
+      .oc_rf_read_valid_c1   (oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1     (oc_rf_read_row_c1),
       .rf_oc_read_data_c3    (rf_oc_read_data_c3),
       .wb_oc_urgent_c1       (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1   (oc_wb_read_grant_c1),
@@ -299,36 +299,50 @@ module yws_fv_collector
   // Allocation and bank ports
   // ==========================================================================
 
-  // The grant of C1 is registered and drives the RAM pins in C2, where every
-  // access to a bank port is counted. The writeback side writes a bank in C2
-  // only if it was urgent in C1 or saw no read grant there, as its own
+  // The read request of C1 is registered in the register file and drives
+  // the RAM pins in C2, where every access to a bank port is counted. The
+  // flops below copy those of the banks. The writeback side writes a bank
+  // in C2 only if it was urgent in C1 or saw no read grant there, as its own
   // checker asserts, and is a free input under that rule.
   logic                                             alloc_busy;
   logic                                             alloc_many;
   logic                                             port_clash;
   logic [NUM_BANKS-1:0]                             grant_c2_q;
   logic [NUM_BANKS-1:0]                             urgent_c2_q;
+  logic [NUM_BANKS-1:0]                             read_valid_c2_q;
+  row_t [NUM_BANKS-1:0]                             read_row_c2_q;
+  logic [NUM_BANKS-1:0]                             write_valid_c2_q;
   logic [   NUM_CU-1:0][NUM_SRC-1:0]                source_c2_q;
   logic [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] bank_c2_q;
   row_t [   NUM_CU-1:0][NUM_SRC-1:0]                row_c2_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_c2_q  <= '0;
-      urgent_c2_q <= '0;
-      source_c2_q <= '0;
+      grant_c2_q      <= '0;
+      urgent_c2_q     <= '0;
+      read_valid_c2_q <= '0;
+      source_c2_q     <= '0;
     end else begin
-      grant_c2_q  <= oc_wb_read_grant_c1;
-      urgent_c2_q <= wb_oc_urgent_c1;
-      source_c2_q <= dut.arb_grant_c1;
+      grant_c2_q      <= oc_wb_read_grant_c1;
+      urgent_c2_q     <= wb_oc_urgent_c1;
+      read_valid_c2_q <= oc_rf_read_valid_c1;
+      source_c2_q     <= dut.arb_grant_c1;
     end
-    bank_c2_q <= dut.unit_bank_x;
-    row_c2_q  <= dut.unit_row_x;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (oc_rf_read_valid_c1[b]) begin
+        read_row_c2_q[b] <= oc_rf_read_row_c1[b];
+      end
+    end
+    write_valid_c2_q <= wb_rf_write_valid_c1;
+    bank_c2_q        <= dut.unit_bank_x;
+    row_c2_q         <= dut.unit_row_x;
   end
 
+  // The write copy carries no reset, which leaves the C2 write of the first
+  // cycle after reset free
   always_comb begin
     if (rst_n) begin
-      assume ((wb_rf_write_valid_c2 & grant_c2_q & ~urgent_c2_q) == '0);
+      assume ((wb_rf_write_valid_c1 & oc_wb_read_grant_c1 & ~wb_oc_urgent_c1) == '0);
     end
   end
 
@@ -343,13 +357,13 @@ module yws_fv_collector
     end
     port_clash = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      port_clash |= grant_c2_q[b] != oc_rf_read_valid_c2[b];
-      port_clash |= oc_rf_read_valid_c2[b] && wb_rf_write_valid_c2[b];
-      port_clash |= urgent_c2_q[b] && oc_rf_read_valid_c2[b];
+      port_clash |= grant_c2_q[b] != read_valid_c2_q[b];
+      port_clash |= read_valid_c2_q[b] && write_valid_c2_q[b];
+      port_clash |= urgent_c2_q[b] && read_valid_c2_q[b];
       for (int u = 0; u < NUM_CU; u++) begin
         for (int k = 0; k < NUM_SRC; k++) begin
           port_clash |= source_c2_q[u][k] && bank_c2_q[u][k][b] &&
-                        (!oc_rf_read_valid_c2[b] || (row_c2_q[u][k] != oc_rf_read_row_c2[b]));
+                        (!read_valid_c2_q[b] || (row_c2_q[u][k] != read_row_c2_q[b]));
         end
       end
     end

@@ -46,10 +46,10 @@ module yws_fv_writeback
 
   logic      [NUM_PIPES-1:0] ws_pipe_wb_ready_w;
   logic      [NUM_BANKS-1:0] wb_oc_urgent_c1;
-  logic      [NUM_BANKS-1:0] wb_rf_write_valid_c2;
-  row_t      [NUM_BANKS-1:0] wb_rf_write_row_c2;
-  mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c2;
-  row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c2;
+  logic      [NUM_BANKS-1:0] wb_rf_write_valid_c1;
+  row_t      [NUM_BANKS-1:0] wb_rf_write_row_c1;
+  mask_t     [NUM_BANKS-1:0] wb_rf_write_mask_c1;
+  row_data_t [NUM_BANKS-1:0] wb_rf_write_data_c1;
   logic      [NUM_BANKS-1:0] wb_sb_release_valid_w;
   release_t  [NUM_BANKS-1:0] wb_sb_release_w;
   logic                      wb_cr_perr_valid_x;
@@ -68,14 +68,35 @@ module yws_fv_writeback
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
-      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
-      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
-      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
+      .wb_rf_write_valid_c1 (wb_rf_write_valid_c1),
+      .wb_rf_write_row_c1   (wb_rf_write_row_c1),
+      .wb_rf_write_mask_c1  (wb_rf_write_mask_c1),
+      .wb_rf_write_data_c1  (wb_rf_write_data_c1),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)
   );
+
+  // The register file applies the write one cycle later from its own flops,
+  // copied here with the winner for the properties on the C2 write.
+  logic  [NUM_BANKS-1:0]                write_valid_c2_q;
+  mask_t [NUM_BANKS-1:0]                write_mask_c2_q;
+  logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] winner_c2_q;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!rst_n) begin
+        write_valid_c2_q[b] <= 1'b0;
+        winner_c2_q[b]      <= '0;
+      end else begin
+        write_valid_c2_q[b] <= wb_rf_write_valid_c1[b];
+        winner_c2_q[b]      <= dut.bank_write[b] ? dut.bank_winner[b] : '0;
+      end
+      if (wb_rf_write_valid_c1[b]) begin
+        write_mask_c2_q[b] <= wb_rf_write_mask_c1[b];
+      end
+    end
+  end
 
   // The collector grants no read on a bank with an urgent write
   always_comb begin
@@ -131,7 +152,7 @@ module yws_fv_writeback
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       release_count_wrong[b] = wb_sb_release_valid_w[b] &&
-          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_c2[b]));
+          (wb_sb_release_w[b].count != popcount(write_mask_c2_q[b]));
     end
   end
 
@@ -196,12 +217,12 @@ module yws_fv_writeback
     tracked_wrong   = 1'b0;
     if (tracked_pop && (ahead_q == '0)) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (wb_rf_write_valid_c2[b] && dut.winner_q[b][tracked_fifo_q]) begin
+        if (write_valid_c2_q[b] && winner_c2_q[b][tracked_fifo_q]) begin
           tracked_wrong |= tracked_written || tracked_q_data.drop;
           tracked_written = 1'b1;
           tracked_wrong |= (wb_sb_release_w[b].warp != tracked_q_data.warp) ||
                            (wb_sb_release_w[b].tag != tracked_q_data.tag) ||
-                           (wb_rf_write_mask_c2[b] != tracked_q_data.mask);
+                           (write_mask_c2_q[b] != tracked_q_data.mask);
         end
       end
     end

@@ -20,7 +20,7 @@ module yws_collector_chk
     input logic    [NUM_SCHED-1:0] oc_sch_cu_hint_i,
     input logic    [NUM_BANKS-1:0] wb_oc_urgent_c1,
     input logic    [NUM_BANKS-1:0] oc_wb_read_grant_c1,
-    input logic    [NUM_BANKS-1:0] oc_rf_read_valid_c2,
+    input logic    [NUM_BANKS-1:0] oc_rf_read_valid_c1,
     input logic    [NUM_SCHED-1:0] ws_alu_valid_d,
     input logic    [NUM_SCHED-1:0] ws_sfu_valid_d,
     input logic    [NUM_SCHED-1:0] ws_ldst_valid_d,
@@ -143,26 +143,39 @@ module yws_collector_chk
   assert property (@(posedge clk) disable iff (!rst_n)~|(arb_grant_c1 & ~unit_pending_c1))
   else $error("collector: read granted to a source that is not pending");
 
-  // Grants and read requests kept in flops for the C2 and C3 checks
+  // Grants and read requests kept in flops for the C2 and C3 checks. The
+  // read request flops copy those of the register file banks.
   logic [   NUM_CU-1:0][NUM_SRC-1:0] grant_c2_q;
   logic [   NUM_CU-1:0][NUM_SRC-1:0] grant_c3_q;
   logic [NUM_BANKS-1:0]              read_grant_c2_q;
+  logic [NUM_BANKS-1:0]              read_valid_c2_q;
+  row_t [NUM_BANKS-1:0]              read_row_c2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_c2_q      <= '0;
       grant_c3_q      <= '0;
       read_grant_c2_q <= '0;
+      read_valid_c2_q <= '0;
     end else begin
       grant_c2_q      <= arb_grant_c1;
       grant_c3_q      <= grant_c2_q;
       read_grant_c2_q <= oc_wb_read_grant_c1;
+      read_valid_c2_q <= oc_rf_read_valid_c1;
     end
   end
 
-  a_read_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) oc_rf_read_valid_c2 == read_grant_c2_q)
-  else $error("collector: RAM read request is not the previous cycle's grant");
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_read_row
+    always_ff @(posedge clk) begin
+      if (oc_rf_read_valid_c1[b]) begin
+        read_row_c2_q[b] <= yws_collector.oc_rf_read_row_c1[b];
+      end
+    end
+  end
+
+  a_read_request_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) oc_rf_read_valid_c1 == oc_wb_read_grant_c1)
+  else $error("collector: RAM read request differs from the read grant");
 
   // A granted source is latched in C3, and a unit latches data only for a
   // read it was granted two cycles before.
@@ -536,10 +549,10 @@ module yws_collector_chk
     twin_alloc_busy = |(twin_alloc & unit_valid_x & ~unit_free_x);
   end
 
-  // The bank port is driven in C2 from the grant registered at the end of
-  // C1. Each granted source keeps its bank and row for the C2 compare, and
-  // a bank with an urgent write in C1 is written in C2, so it must see no
-  // read then.
+  // The bank port is driven in C2 from the request registered at the end of
+  // C1 in the register file. Each granted source keeps its bank and row for
+  // the C2 compare, and a bank with an urgent write in C1 is written in C2,
+  // so it must see no read then.
   logic [NUM_BANKS-1:0]                             twin_urgent_c2_q;
   logic [   NUM_CU-1:0][NUM_SRC-1:0][NUM_BANKS-1:0] twin_bank_c2_q;
   row_t [   NUM_CU-1:0][NUM_SRC-1:0]                twin_row_c2_q;
@@ -560,12 +573,12 @@ module yws_collector_chk
   always_comb begin
     twin_port_clash = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      twin_port_clash |= read_grant_c2_q[b] != oc_rf_read_valid_c2[b];
-      twin_port_clash |= twin_urgent_c2_q[b] && oc_rf_read_valid_c2[b];
+      twin_port_clash |= read_grant_c2_q[b] != read_valid_c2_q[b];
+      twin_port_clash |= twin_urgent_c2_q[b] && read_valid_c2_q[b];
       for (int u = 0; u < NUM_CU; u++) begin
         for (int k = 0; k < NUM_SRC; k++) begin
           twin_port_clash |= grant_c2_q[u][k] && twin_bank_c2_q[u][k][b] &&
-              (!oc_rf_read_valid_c2[b] || (twin_row_c2_q[u][k] != yws_collector.oc_rf_read_row_c2[b]));
+              (!read_valid_c2_q[b] || (twin_row_c2_q[u][k] != read_row_c2_q[b]));
         end
       end
     end

@@ -9,10 +9,11 @@ module yws_regfile_chk
     parameter int BANK_ROWS = 512
 ) (
     input logic                 clk,
-    input logic [NUM_BANKS-1:0] oc_rf_read_valid_c2,
-    input row_t [NUM_BANKS-1:0] oc_rf_read_row_c2,
-    input logic [NUM_BANKS-1:0] wb_rf_write_valid_c2,
-    input row_t [NUM_BANKS-1:0] wb_rf_write_row_c2
+    input logic                 rst_n,
+    input logic [NUM_BANKS-1:0] oc_rf_read_valid_c1,
+    input row_t [NUM_BANKS-1:0] oc_rf_read_row_c1,
+    input logic [NUM_BANKS-1:0] wb_rf_write_valid_c1,
+    input row_t [NUM_BANKS-1:0] wb_rf_write_row_c1
 );
 
   localparam int unsigned ROW_LIMIT = unsigned'(BANK_ROWS);
@@ -21,34 +22,24 @@ module yws_regfile_chk
   // One access per bank
   // ==========================================================================
 
-  // The register file has no reset, and its requesters start from unknown
-  // state until the first clock edge applies their reset. The checks start
-  // after that edge, from a flag with an initial value.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk) begin
-    armed_q <= 1'b1;
-  end
-
-  // Both requests reach the pins from flops, so one access per bank port
-  // per cycle, writes counted, is checked on the registered requests.
+  // Every bank registers both requests and drives its RAM pins from those
+  // flops in the next cycle, so one access per bank port per cycle, writes
+  // counted, is checked on the requests as they arrive.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_read_or_write :
-    assert property (@(posedge clk) disable iff (!armed_q)
-      !(oc_rf_read_valid_c2[b] && wb_rf_write_valid_c2[b]))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(oc_rf_read_valid_c1[b] && wb_rf_write_valid_c1[b]))
     else $error("regfile: read and write on bank %0d in one cycle, the read is lost", b);
 
     a_read_row_range :
-    assert property (@(posedge clk) disable iff (!armed_q)
-      oc_rf_read_valid_c2[b] |-> 32'(oc_rf_read_row_c2[b]) < ROW_LIMIT)
-    else $error("regfile: read of row %0d past the bank on bank %0d", oc_rf_read_row_c2[b], b);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      oc_rf_read_valid_c1[b] |-> 32'(oc_rf_read_row_c1[b]) < ROW_LIMIT)
+    else $error("regfile: read of row %0d past the bank on bank %0d", oc_rf_read_row_c1[b], b);
 
     a_write_row_range :
-    assert property (@(posedge clk) disable iff (!armed_q)
-      wb_rf_write_valid_c2[b] |-> 32'(wb_rf_write_row_c2[b]) < ROW_LIMIT)
-    else $error("regfile: write of row %0d past the bank on bank %0d", wb_rf_write_row_c2[b], b);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wb_rf_write_valid_c1[b] |-> 32'(wb_rf_write_row_c1[b]) < ROW_LIMIT)
+    else $error("regfile: write of row %0d past the bank on bank %0d", wb_rf_write_row_c1[b], b);
   end
 
 endmodule

@@ -20,8 +20,8 @@ module yws_writeback_chk
     input row_t     [NUM_WARPS-1:0]                wc_wb_reg_base_x,
     input logic     [NUM_BANKS-1:0]                wb_oc_urgent_c1,
     input logic     [NUM_BANKS-1:0]                oc_wb_read_grant_c1,
-    input logic     [NUM_BANKS-1:0]                wb_rf_write_valid_c2,
-    input mask_t    [NUM_BANKS-1:0]                wb_rf_write_mask_c2,
+    input logic     [NUM_BANKS-1:0]                wb_rf_write_valid_c1,
+    input mask_t    [NUM_BANKS-1:0]                wb_rf_write_mask_c1,
     input logic     [NUM_BANKS-1:0]                wb_sb_release_valid_w,
     input release_t [NUM_BANKS-1:0]                wb_sb_release_w,
 
@@ -36,8 +36,7 @@ module yws_writeback_chk
     input logic  [NUM_FIFOS-1:0]                cand_select,
     input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_head_target,
     input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] bank_winner,
-    input logic  [NUM_BANKS-1:0]                bank_write,
-    input logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] winner_q
+    input logic  [NUM_BANKS-1:0]                bank_write
 );
 
   localparam int BANK_W = $clog2(NUM_BANKS);
@@ -46,14 +45,32 @@ module yws_writeback_chk
   // Write FIFOs
   // ==========================================================================
 
-  // Selection in C1 and pop in C2, kept in flops for the checks below
-  logic [NUM_FIFOS-1:0] select_q;
+  // Selection in C1 and pop in C2, kept in flops for the checks below. The
+  // write valid and mask flops copy those of the register file bank.
+  logic  [NUM_FIFOS-1:0]                select_q;
+  logic  [NUM_BANKS-1:0]                write_valid_c2_q;
+  mask_t [NUM_BANKS-1:0]                write_mask_c2_q;
+  logic  [NUM_BANKS-1:0][NUM_FIFOS-1:0] winner_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      select_q <= '0;
+      select_q         <= '0;
+      write_valid_c2_q <= '0;
+      winner_q         <= '0;
     end else begin
-      select_q <= cand_select;
+      select_q         <= cand_select;
+      write_valid_c2_q <= wb_rf_write_valid_c1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        winner_q[b] <= bank_write[b] ? bank_winner[b] : '0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_mask
+    always_ff @(posedge clk) begin
+      if (wb_rf_write_valid_c1[b]) begin
+        write_mask_c2_q[b] <= wb_rf_write_mask_c1[b];
+      end
     end
   end
 
@@ -62,7 +79,7 @@ module yws_writeback_chk
 
     always_comb begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        writers[b] = wb_rf_write_valid_c2[b] && winner_q[b][f];
+        writers[b] = write_valid_c2_q[b] && winner_q[b][f];
       end
     end
 
@@ -162,7 +179,7 @@ module yws_writeback_chk
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       fifo_pop & ~head_drop
   ) == $countones(
-      wb_rf_write_valid_c2
+      write_valid_c2_q
   ))
   else $error("FIFO pops do not match bank writes");
 
@@ -178,14 +195,14 @@ module yws_writeback_chk
     end
 
     a_write_pops_head :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_rf_write_valid_c2[b] |-> $onehot(
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid_c2_q[b] |-> $onehot(
         fifo_pop & ~head_drop & winner_q[b]
     ))
     else $error("bank %0d written without a leaving FIFO head", b);
 
     a_release_with_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wb_sb_release_valid_w[b] == wb_rf_write_valid_c2[b])
+      wb_sb_release_valid_w[b] == write_valid_c2_q[b])
     else $error("bank %0d release and RAM write in different cycles", b);
 
     a_release_names_head :
@@ -201,7 +218,7 @@ module yws_writeback_chk
     a_release_count_mask :
     assert property (@(posedge clk) disable iff (!rst_n)
       wb_sb_release_valid_w[b] |-> (wb_sb_release_w[b].count == popcount(
-        wb_rf_write_mask_c2[b]
+        write_mask_c2_q[b]
     )))
     else $error("bank %0d release count differs from the lane mask", b);
   end
@@ -271,7 +288,7 @@ module yws_writeback_chk
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       twin_release_count_wrong[b] = wb_sb_release_valid_w[b] &&
-          (wb_sb_release_w[b].count != popcount(wb_rf_write_mask_c2[b]));
+          (wb_sb_release_w[b].count != popcount(write_mask_c2_q[b]));
     end
   end
 
@@ -333,13 +350,13 @@ module yws_writeback_chk
         written_count = '0;
         written       = '0;
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (wb_rf_write_valid_c2[b] && winner_q[b][F]) begin
+          if (write_valid_c2_q[b] && winner_q[b][F]) begin
             written_count = written_count + 1'b1;
             written = '{
                 drop: 1'b0,
                 warp: wb_sb_release_w[b].warp,
                 tag: wb_sb_release_w[b].tag,
-                mask: wb_rf_write_mask_c2[b]
+                mask: write_mask_c2_q[b]
             };
           end
         end

@@ -36,8 +36,8 @@ module tb_collector_env
   logic      [NUM_SCHED-1:0]      oc_sch_cu_hint_i;
   logic      [NUM_WARPS-1:0]      oc_cu_held_x;
   row_t      [NUM_WARPS-1:0]      wc_oc_reg_base_x;
-  logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c2;
-  row_t      [NUM_BANKS-1:0]      oc_rf_read_row_c2;
+  logic      [NUM_BANKS-1:0]      oc_rf_read_valid_c1;
+  row_t      [NUM_BANKS-1:0]      oc_rf_read_row_c1;
   row_data_t [NUM_BANKS-1:0]      rf_oc_read_data_c3;
   logic      [NUM_BANKS-1:0]      wb_oc_urgent_c1;
   logic      [NUM_BANKS-1:0]      oc_wb_read_grant_c1;
@@ -61,10 +61,11 @@ module tb_collector_env
   logic      [NUM_SCHED-1:0][4:0] oc_cr_held_x;
   logic                           oc_cr_perr_valid_x;
   perr_e                          oc_cr_perr_x;
-  logic      [NUM_BANKS-1:0]      wb_rf_write_valid_c2;
-  row_t      [NUM_BANKS-1:0]      wb_rf_write_row_c2;
-  mask_t     [NUM_BANKS-1:0]      wb_rf_write_mask_c2;
-  row_data_t [NUM_BANKS-1:0]      wb_rf_write_data_c2;
+  logic      [NUM_BANKS-1:0]      wb_rf_write_valid_c1;
+  row_t      [NUM_BANKS-1:0]      wb_rf_write_row_c1;
+  mask_t     [NUM_BANKS-1:0]      wb_rf_write_mask_c1;
+  row_data_t [NUM_BANKS-1:0]      wb_rf_write_data_c1;
+  logic      [NUM_BANKS-1:0]      bank_read_c2;
 
   yws_collector #(
       .NUM_SCHED(NUM_SCHED),
@@ -81,8 +82,8 @@ module tb_collector_env
       .oc_sch_cu_hint_i      (oc_sch_cu_hint_i),
       .oc_cu_held_x          (oc_cu_held_x),
       .wc_oc_reg_base_x      (wc_oc_reg_base_x),
-      .oc_rf_read_valid_c2   (oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2     (oc_rf_read_row_c2),
+      .oc_rf_read_valid_c1   (oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1     (oc_rf_read_row_c1),
       .rf_oc_read_data_c3    (rf_oc_read_data_c3),
       .wb_oc_urgent_c1       (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1   (oc_wb_read_grant_c1),
@@ -113,14 +114,20 @@ module tb_collector_env
       .BANK_ROWS(BANK_ROWS)
   ) u_regfile (
       .clk                 (clk),
-      .oc_rf_read_valid_c2 (oc_rf_read_valid_c2),
-      .oc_rf_read_row_c2   (oc_rf_read_row_c2),
+      .rst_n               (rst_n),
+      .oc_rf_read_valid_c1 (oc_rf_read_valid_c1),
+      .oc_rf_read_row_c1   (oc_rf_read_row_c1),
       .rf_oc_read_data_c3  (rf_oc_read_data_c3),
-      .wb_rf_write_valid_c2(wb_rf_write_valid_c2),
-      .wb_rf_write_row_c2  (wb_rf_write_row_c2),
-      .wb_rf_write_mask_c2 (wb_rf_write_mask_c2),
-      .wb_rf_write_data_c2 (wb_rf_write_data_c2)
+      .wb_rf_write_valid_c1(wb_rf_write_valid_c1),
+      .wb_rf_write_row_c1  (wb_rf_write_row_c1),
+      .wb_rf_write_mask_c1 (wb_rf_write_mask_c1),
+      .wb_rf_write_data_c1 (wb_rf_write_data_c1)
   );
+
+  // Read request flop of every bank, which drives the RAM pins in C2
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_read
+    assign bank_read_c2[b] = u_regfile.g_bank[b].u_bank.read_valid_q;
+  end
 
   // ==========================================================================
   // Reference state
@@ -185,7 +192,6 @@ module tb_collector_env
   logic        [NUM_BANKS-1:0] last_read_grant;
   int                          write_cycle       [NUM_BANKS];
   bit                          write_c1          [NUM_BANKS];
-  write_t                      write_chosen      [NUM_BANKS];
 
   // Traffic knobs
   int                          alloc_rate;
@@ -599,15 +605,23 @@ module tb_collector_env
     end
   endtask
 
-  // Reads are counted at their grant in C1. The RAM request follows one
-  // cycle later from flops.
+  // Reads are counted at their grant in C1. The request goes to the bank in
+  // the same cycle, and the bank's flop drives the RAM one cycle later.
   task automatic observe_reads();
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (oc_rf_read_valid_c2[b] != last_read_grant[b]) begin
+      if (oc_rf_read_valid_c1[b] != oc_wb_read_grant_c1[b]) begin
+        fail($sformatf(
+             "bank %0d read request %b, granted %b",
+             b,
+             oc_rf_read_valid_c1[b],
+             oc_wb_read_grant_c1[b]
+             ));
+      end
+      if (bank_read_c2[b] != last_read_grant[b]) begin
         fail($sformatf(
              "bank %0d RAM read %b, granted %b in the cycle before",
              b,
-             oc_rf_read_valid_c2[b],
+             bank_read_c2[b],
              last_read_grant[b]
              ));
       end
@@ -621,24 +635,21 @@ module tb_collector_env
     last_read_grant = oc_wb_read_grant_c1;
   endtask
 
-  // The write chosen in C1 reaches the RAM in C2, as from the writeback unit
+  // The write chosen in C1 goes to the bank in the same cycle, as from the
+  // writeback unit, and reaches the RAM in C2
   task automatic drive_writes();
     for (int b = 0; b < NUM_BANKS; b++) begin
       write_t write;
       bit     take;
-      wb_rf_write_valid_c2[b] = write_c1[b];
-      wb_rf_write_row_c2[b]   = '0;
-      wb_rf_write_mask_c2[b]  = '0;
-      wb_rf_write_data_c2[b]  = '0;
       if (write_c1[b]) begin
-        write                  = write_chosen[b];
-        wb_rf_write_row_c2[b]  = row_of(int'(write.warp), write.register_index);
-        wb_rf_write_mask_c2[b] = write.mask;
-        wb_rf_write_data_c2[b] = write.data;
-        write_cycle[b]         = cycle;
+        write_cycle[b] = cycle;
       end
-      take        = 1'b0;
-      write_c1[b] = 1'b0;
+      wb_rf_write_valid_c1[b] = 1'b0;
+      wb_rf_write_row_c1[b]   = '0;
+      wb_rf_write_mask_c1[b]  = '0;
+      wb_rf_write_data_c1[b]  = '0;
+      take                    = 1'b0;
+      write_c1[b]             = 1'b0;
       if (oc_wb_read_grant_c1[b] && !wb_oc_urgent_c1[b]) begin
         continue;
       end
@@ -663,8 +674,11 @@ module tb_collector_env
         if (bank_of(int'(write.warp), write.register_index) != b) begin
           fail("test write placed on the wrong bank");
         end
-        write_c1[b]     = 1'b1;
-        write_chosen[b] = write;
+        write_c1[b]             = 1'b1;
+        wb_rf_write_valid_c1[b] = 1'b1;
+        wb_rf_write_row_c1[b]   = row_of(int'(write.warp), write.register_index);
+        wb_rf_write_mask_c1[b]  = write.mask;
+        wb_rf_write_data_c1[b]  = write.data;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if (write.mask[lane]) begin
             model[write.warp][write.register_index][lane] = write.data[lane];
@@ -1375,10 +1389,10 @@ module tb_collector_env
     ldst_ws_accept_valid_d = '0;
     ldst_ws_reject_mask_d  = '0;
     rs_oc_branch_ready_d   = '0;
-    wb_rf_write_valid_c2   = '0;
-    wb_rf_write_row_c2     = '0;
-    wb_rf_write_mask_c2    = '0;
-    wb_rf_write_data_c2    = '0;
+    wb_rf_write_valid_c1   = '0;
+    wb_rf_write_row_c1     = '0;
+    wb_rf_write_mask_c1    = '0;
+    wb_rf_write_data_c1    = '0;
     last_read_grant        = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       write_c1[b]    = 1'b0;

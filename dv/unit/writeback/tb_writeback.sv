@@ -63,10 +63,10 @@ module tb_writeback
   logic      [NUM_WARPS-1:0][PWT_ENTRIES-1:0] sb_wb_entry_valid_x;
   logic      [NUM_BANKS-1:0]                  wb_oc_urgent_c1;
   logic      [NUM_BANKS-1:0]                  oc_wb_read_grant_c1;
-  logic      [NUM_BANKS-1:0]                  wb_rf_write_valid_c2;
-  row_t      [NUM_BANKS-1:0]                  wb_rf_write_row_c2;
-  mask_t     [NUM_BANKS-1:0]                  wb_rf_write_mask_c2;
-  row_data_t [NUM_BANKS-1:0]                  wb_rf_write_data_c2;
+  logic      [NUM_BANKS-1:0]                  wb_rf_write_valid_c1;
+  row_t      [NUM_BANKS-1:0]                  wb_rf_write_row_c1;
+  mask_t     [NUM_BANKS-1:0]                  wb_rf_write_mask_c1;
+  row_data_t [NUM_BANKS-1:0]                  wb_rf_write_data_c1;
   logic      [NUM_BANKS-1:0]                  wb_sb_release_valid_w;
   release_t  [NUM_BANKS-1:0]                  wb_sb_release_w;
   logic                                       wb_cr_perr_valid_x;
@@ -85,14 +85,39 @@ module tb_writeback
       .sb_wb_entry_valid_x  (sb_wb_entry_valid_x),
       .wb_oc_urgent_c1      (wb_oc_urgent_c1),
       .oc_wb_read_grant_c1  (oc_wb_read_grant_c1),
-      .wb_rf_write_valid_c2 (wb_rf_write_valid_c2),
-      .wb_rf_write_row_c2   (wb_rf_write_row_c2),
-      .wb_rf_write_mask_c2  (wb_rf_write_mask_c2),
-      .wb_rf_write_data_c2  (wb_rf_write_data_c2),
+      .wb_rf_write_valid_c1 (wb_rf_write_valid_c1),
+      .wb_rf_write_row_c1   (wb_rf_write_row_c1),
+      .wb_rf_write_mask_c1  (wb_rf_write_mask_c1),
+      .wb_rf_write_data_c1  (wb_rf_write_data_c1),
       .wb_sb_release_valid_w(wb_sb_release_valid_w),
       .wb_sb_release_w      (wb_sb_release_w),
       .wb_cr_perr_valid_x   (wb_cr_perr_valid_x)
   );
+
+  // The register file registers the write at the end of C1 and applies it
+  // in C2. These flops stand in for its bank registers.
+  logic      [NUM_BANKS-1:0]                  write_valid_c2_q;
+  row_t      [NUM_BANKS-1:0]                  write_row_c2_q;
+  mask_t     [NUM_BANKS-1:0]                  write_mask_c2_q;
+  row_data_t [NUM_BANKS-1:0]                  write_data_c2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_c2_q <= '0;
+    end else begin
+      write_valid_c2_q <= wb_rf_write_valid_c1;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_register
+    always_ff @(posedge clk) begin
+      if (wb_rf_write_valid_c1[b]) begin
+        write_row_c2_q[b]  <= wb_rf_write_row_c1[b];
+        write_mask_c2_q[b] <= wb_rf_write_mask_c1[b];
+        write_data_c2_q[b] <= wb_rf_write_data_c1[b];
+      end
+    end
+  end
 
   // ==========================================================================
   // Model state
@@ -353,7 +378,7 @@ module tb_writeback
 
   task automatic check_reset_outputs();
     if (ws_pipe_wb_ready_w != '0) $fatal(1, "ready high in reset");
-    if (wb_rf_write_valid_c2 != '0) $fatal(1, "bank write in reset");
+    if (wb_rf_write_valid_c1 != '0) $fatal(1, "bank write in reset");
     if (wb_sb_release_valid_w != '0) $fatal(1, "release in reset");
     if (wb_oc_urgent_c1 != '0) $fatal(1, "urgent in reset");
     if (wb_cr_perr_valid_x) $fatal(1, "protocol error in reset");
@@ -375,8 +400,8 @@ module tb_writeback
     for (int f = 0; f < NUM_FIFOS; f++) selected[f] = discard_prev[f];
     for (int b = 0; b < NUM_BANKS; b++) begin
       int found;
-      if (wb_rf_write_valid_c2[b] !== eligible_prev[b]) begin
-        $fatal(1, "cycle %0d: bank %0d write %b, expected %b", cycle, b, wb_rf_write_valid_c2[b],
+      if (write_valid_c2_q[b] !== eligible_prev[b]) begin
+        $fatal(1, "cycle %0d: bank %0d write %b, expected %b", cycle, b, write_valid_c2_q[b],
                eligible_prev[b]);
       end
       if (wb_sb_release_valid_w[b] !== eligible_prev[b]) begin
@@ -388,9 +413,9 @@ module tb_writeback
       found = -1;
       for (int f = 0; f < NUM_FIFOS; f++) begin
         if (!allowed_prev[b][f]) continue;
-        if ((int'(wb_rf_write_row_c2[b]) == cand_prev[f].row) &&
-            (wb_rf_write_mask_c2[b] == cand_prev[f].wb.mask) &&
-            (wb_rf_write_data_c2[b] == cand_prev[f].wb.data) &&
+        if ((int'(write_row_c2_q[b]) == cand_prev[f].row) &&
+            (write_mask_c2_q[b] == cand_prev[f].wb.mask) &&
+            (write_data_c2_q[b] == cand_prev[f].wb.data) &&
             (wb_sb_release_w[b].warp == cand_prev[f].wb.warp) &&
             (wb_sb_release_w[b].tag == cand_prev[f].wb.tag) &&
             (wb_sb_release_w[b].count == cand_prev[f].count)) begin
@@ -399,7 +424,7 @@ module tb_writeback
       end
       if (found < 0) begin
         $fatal(1, "cycle %0d: bank %0d write row %0d warp %0d tag %0d matches no eligible head",
-               cycle, b, wb_rf_write_row_c2[b], wb_sb_release_w[b].warp, wb_sb_release_w[b].tag);
+               cycle, b, write_row_c2_q[b], wb_sb_release_w[b].warp, wb_sb_release_w[b].tag);
       end
       if (selected[found]) $fatal(1, "cycle %0d: FIFO %0d head written twice", cycle, found);
       selected[found] = 1'b1;
@@ -409,8 +434,8 @@ module tb_writeback
 
       // Bank RAM
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (wb_rf_write_mask_c2[b][lane]) begin
-          bank_ram[b][wb_rf_write_row_c2[b]][lane] = wb_rf_write_data_c2[b][lane];
+        if (write_mask_c2_q[b][lane]) begin
+          bank_ram[b][write_row_c2_q[b]][lane] = write_data_c2_q[b][lane];
         end
       end
 
