@@ -462,7 +462,8 @@ The mean collection latency is ``COLLECT_SUM / COLLECT_COUNT``. It is counted
 from the cycle a collector unit is allocated to the cycle in which its last
 operand is latched, for instructions with at least one register source. The
 bank-free minimum is 3 cycles, one for the bank arbiter, one for the RAM access
-from the registered address and one for the RAM data through the crossbar.
+from the request registered in the bank and one for the RAM data through the
+crossbar.
 
 8. Reset
 ========

@@ -20,7 +20,7 @@ Reconvergence stack    ``yws_stack``                stack RAM, current mask and 
 Warp scheduler         ``yws_sched``                control-pending bits, age matrix, ready formation, issue
 Warp control           ``yws_warp_ctrl``            warp table, CTA slots and barriers, retire
 Operand collector      ``yws_collector``            collector units, bank arbiter, crossbar, dispatch ports, branch resolver
-Register file          ``yws_regfile``              banks of lane-sliced single-port RAMs
+Register file          ``yws_regfile``              banks of lane-sliced single-port RAMs, request registers of each bank
 Writeback              ``yws_writeback``            write FIFOs, bank write arbitration, release
 Control registers      ``yws_csr``                  APB3 slave, counters, fault log
 ====================== ============================ ===============================================
@@ -44,8 +44,8 @@ R0     instruction buffer             the fetch response is registered at the po
 R      instruction buffer, scoreboard the registered response fills its slot, the dependency mask and the slot fault are computed
 S      scheduler                      the greedy or oldest warp is selected from registered state into a one-hot register
 I      scheduler                      the selected warp's head issues if it is ready now, a collector unit and a pending-write entry are allocated, the slot is freed
-C1     collector, writeback           bank arbitration of reads and the bank write choice, both registered
-C2     register file                  RAM access from the registered address, RAM write, FIFO pop and scoreboard release
+C1     collector, writeback           bank arbitration of reads and the bank write choice, both registered in the register file
+C2     register file                  RAM access from the bank's request registers, RAM write, FIFO pop and scoreboard release
 C3     collector                      RAM data through the crossbar into the collector unit
 D      collector                      the oldest ready unit of each port moves into the port output register
 ====== ============================== =====================================================
@@ -161,10 +161,11 @@ recount of the unit state in every cycle.
 Bank and row of every source are computed when a collector unit is allocated.
 Each cycle every bank grants one pending read, oldest unit first and lowest
 operand within the unit, unless an urgent write holds the bank. The grant and
-the row are registered (C1) and drive the RAM pins in the next cycle (C2). The
-RAM returns the row one cycle later (C3), and the crossbar writes it into every
-operand slot of the unit that names that register, so a register named twice is
-read once. The bank-free minimum collection latency is therefore 3 cycles.
+the row go to the register file in C1, and the bank registers them and drives
+its RAM pins from those flops in the next cycle (C2). The RAM returns the row
+one cycle later (C3), and the crossbar writes it into every operand slot of the
+unit that names that register, so a register named twice is read once. The
+bank-free minimum collection latency is therefore 3 cycles.
 
 A unit is ready when its operands are present, no older unit holds its warp and
 it is not waiting for an LDST accept. Each port moves its oldest ready unit
@@ -189,14 +190,34 @@ the bank from the reads. Urgency is computed from registered state, so the
 arbiter's read grant can feed the write selection in the same cycle without a
 loop.
 
-The bank write is chosen in C1 and registered. In C2 the RAM is written from
-the FIFO head, which stays in place until then, so the 1,024-bit data is not
-copied, and the FIFO head is popped and the scoreboard entry released in the
-same cycle. While a head is in flight the entry behind it competes, so one FIFO
-can write every cycle, and a full FIFO whose head is written in this cycle takes
-a new writeback at the same edge. A dependent instruction issued after the
+The bank write is chosen in C1, and the row, lane mask and data of the winning
+candidate go to the register file, whose bank registers them. In C2 the bank
+writes the RAM from those flops, and the writeback pops the FIFO head and
+releases the scoreboard entry in the same cycle. The writeback keeps its own
+copy of the write valid flop and the release fields for this, so no signal
+returns from the register file. The head stays in its FIFO until C2, and while
+it is in flight the entry behind it competes, so one FIFO can write every
+cycle, and a full FIFO whose head is written in this cycle takes a new
+writeback at the same edge. A dependent instruction issued after the
 release reads the bank no earlier than three cycles later, so it reads the new
 value.
+
+Each register-file bank owns the flops in front of its RAM pins, listed below,
+so no port of the register file reaches a macro pin in the cycle it arrives.
+The macros see these flops through the row multiplexer, which takes the write
+row when a write is valid and the read row otherwise, and through the lane
+enables. A bank is never given a read and a write in one cycle.
+
+========================= ===== ==================================================
+Register                  Reset Loaded
+========================= ===== ==================================================
+``read_valid_q``          yes   every cycle from ``oc_rf_read_valid_c1``
+``read_row_q``            no    from ``oc_rf_read_row_c1`` when the read is valid
+``write_valid_q``         yes   every cycle from ``wb_rf_write_valid_c1``
+``write_row_q``           no    from ``wb_rf_write_row_c1`` when the write is valid
+``write_mask_q``          no    from ``wb_rf_write_mask_c1`` when the write is valid
+``write_data_q``          no    from ``wb_rf_write_data_c1`` when the write is valid
+========================= ===== ==================================================
 
 7. Storage
 ==========
@@ -212,6 +233,7 @@ Instruction slots          48 x 2 x 142 bits                flops
 Pending-write entries      48 x 6 x 15 bits                 flops
 Collector operands         8 x 3 x 1,024 bits               flops
 Write FIFOs                3 x 4 x 1,079 bits               flops
+Bank request registers     4 x 1,076 bits                   flops
 Dispatch output register   about 3,250 bits                 flops
 ========================== ================================ ================
 
