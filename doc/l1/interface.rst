@@ -656,10 +656,11 @@ above applies to the warp that holds and not to every waiting warp.
 ---------------
 
 A load whose lanes all hit in one access (one line for LD, one pass for
-LD_SHARED) and that meets an idle block has ``l1_ws_wb_valid_w`` high eight
-cycles after its request, so a request in cycle ``t`` writes back in cycle
-``t + 8``. The accept port must take the response when it is offered, and the
-writeback port must be ready. Each further access of the request adds one
+LD_SHARED) has ``l1_ws_wb_valid_w`` high eight cycles after its request, so a
+request in cycle ``t`` writes back in cycle ``t + 8``. This holds when no
+earlier request holds it up in the request queue or at formation, as in an
+idle block or a stream of one-access loads, when the accept port takes the
+response as it is offered and when the writeback port is ready. Each further access of the request adds one
 cycle, so a load of ``k`` accesses that all hit writes back in ``t + 7 + k``.
 
 7.2 Throughput
@@ -838,18 +839,23 @@ Streaming coalesced load misses, 100-cycle memory  at least 0.25 lines/cycle    
 11.2 Workloads
 --------------
 
-Every workload uses the requester below unless it says otherwise.
+Every workload uses the requester and memory below unless it says otherwise.
 
-* Warps are served in round-robin order, and one request is sent in every cycle
-  in which a credit is held and some warp has a request to send.
+* Requests are queued per warp in program order. Among the warps that can send,
+  the oldest queued request goes, one per cycle while a credit is held.
 * A warp sends its next request only after the accept response of its previous
-  one. Lanes rejected are sent again as the warp's next request, with the same
-  tag and destination.
-* The accept, writeback and memory request ports are always ready.
-* New request ``i`` of warp ``w`` (counting from 0, lanes sent again not
-  counted) has tag ``i mod 8`` and destination ``w``.
-* Rates are measured over a window of 10,000 cycles after a warm-up of 2,000
-  cycles, and the rate is the number of events in the window divided by 10,000.
+  one. Lanes rejected are sent again, with the same tag and destination, before
+  the warp's next request. A load's tag is used again only after every lane of
+  the load has been written back.
+* Tags of a warp count up modulo 8, and every request has all 32 lanes set.
+* A global load of line ``B`` names word ``(l + r) mod 32`` in lane ``l``, with
+  ``r`` drawn once per request, so every lane falls on its own bank.
+* The accept, writeback and memory request ports are always ready. Memory
+  answers every read with a fill 20 cycles after its handshake, in order, and
+  never sets an error.
+* Random draws use the test's fixed seed.
+* A request rate is the number of accept responses less one, divided by the
+  cycles from the first accept response of the run to the last.
 
 The workloads are listed below.
 
@@ -861,35 +867,38 @@ The workloads are listed below.
      - Definition
      - Measured
    * - ``perf_hit``
-     - 48 warps. Before the warm-up, lines ``0x0001_0000 + 128k`` for ``k`` =
-       0 to 127 (two lines per set) are loaded by one LD each, and every
-       writeback is awaited. Then request ``j`` of the run, over all warps, is
-       an LD of all 32 lanes with ``addr[l] = 0x0001_0000 + 128 (j mod 128) +
-       4l`` and ``imm`` 0.
-     - Requests per cycle, every reject mask empty and ``SECTOR_MISSES``
-       unchanged over the window
+     - The 64 lines from ``0x0300_0000`` (one per set) are loaded by one LD
+       each and the block is left to drain. The counters are cleared. Then
+       2,000 LD requests, request ``j`` from warp ``j mod 48``, each on a line
+       drawn from the 64.
+     - Request rate. ``SECTOR_MISSES`` stays 0 and ``ACCESSES`` reads 2,000.
    * - ``perf_shared``
-     - 48 warps, warp ``w`` with window base ``4w`` and size 4. Request ``j``
-       of the run is LD_SHARED when ``j`` is even and ST_SHARED when odd, all 32
-       lanes, lane offset ``128 ((j div 48) mod 4) + 4l``, store data
-       ``32j + l``.
-     - Requests per cycle
+     - Warp ``w`` gets window base ``5w`` and size 5, and each of its five
+       rows is written by one ST_SHARED. The counters are cleared. Then 2,000
+       requests, request ``j`` from warp ``j mod 48``, each LD_SHARED or
+       ST_SHARED with equal chance, on a row ``k`` drawn from 0 to 4. Lane
+       ``l`` has offset ``128k + 4 ((l + r) mod 32)`` with ``r`` drawn per
+       request.
+     - Request rate. ``CONFLICT_PASSES`` stays 0 and ``ACCESSES`` reads 2,000.
    * - ``perf_conflict``
-     - 48 warps, every window base 0 and size 32. For each ``N`` from 1 to 32
-       in turn, every warp sends one LD_SHARED of all 32 lanes. Lane ``l < N``
-       has offset ``128 l`` (bank 0, ``N`` different rows) and lane ``l >= N``
-       has offset ``4 l`` (bank ``l``).
-     - Per ``N``, ``ACCESSES`` rises by ``48 N`` and ``CONFLICT_PASSES`` by
-       ``48 (N - 1)``
+     - Warp 0 gets window base 0 and size 32. For each ``N`` from 1 to 32, in
+       bank ``b = 5N mod 32``, one ST_SHARED whose lane ``l`` names row
+       ``p(l) mod N`` for a random permutation ``p`` of the lanes, then one
+       LD_SHARED whose lane ``l`` names row ``l mod N``. Each request is sent
+       alone, with the counters cleared before it.
+     - ``ACCESSES`` reads ``N`` and ``CONFLICT_PASSES`` ``N - 1`` for every
+       request, 64 requests in all.
    * - ``perf_latency``
-     - One warp. Line ``0x0001_0000`` is loaded and its writeback awaited.
-       Then 16 times, with 32 idle cycles between, one LD of all 32 lanes
-       on that line is sent to the idle block.
-     - Every writeback valid exactly 8 cycles after its request
+     - The lines of ``perf_hit`` are loaded. Then 32 LD hits from random
+       warps on random lines of the 64, each sent to an idle block 0 to 5
+       cycles after the previous one drained, and then 32 more sent one every
+       two cycles.
+     - The latency of every lane, from request valid to writeback valid, is
+       exactly 8 cycles.
    * - ``perf_miss_stream``
-     - 48 warps. Request ``j`` of the run is an LD of all 32 lanes on line
-       ``0x0010_0000 + 128 j``, so every line is new and consecutive lines fall
-       in consecutive sets. Memory answers every read with a fill offered
-       exactly 100 cycles after the read's handshake, in order, and held
-       until taken.
-     - Fills taken per cycle (lines per cycle)
+     - Memory answers every read 100 cycles after its handshake. 2,000 LD
+       requests, request ``j`` from warp ``j mod 48`` on line
+       ``0x0400_0000 + 128j``, so every line is new and consecutive lines fall
+       in consecutive sets.
+     - Lines per cycle, 1,999 divided by the cycles from the first writeback
+       to the last.
