@@ -29,7 +29,6 @@ package yws_l1_pkg;
   localparam int BANK_W = 5;
   localparam int BANK_ROWS = 512;
   localparam int BANK_ROW_W = 9;
-  localparam int LINE_BYTES = 128;
   localparam int OFFSET_W = 7;
   localparam int LINE_W = ADDR_W - OFFSET_W;
   localparam int SECTORS = 4;
