@@ -1042,6 +1042,27 @@ package yws_l1_model_pkg;
           outstanding_writes() == 0;
     endfunction
 
+    // Work the model still waits for, for a report when a run hangs
+    function void show();
+      int shown;
+      $display("  model: %0d requests without accept, %0d lanes owed, %0d writes not sent",
+               pending.size(), live.size(), outstanding_writes());
+      foreach (pending[index]) begin
+        if (index >= 4) break;
+        $display("    request warp %0d tag %0d %s mask %h from cycle %0d", pending[index].req.warp,
+                 pending[index].req.tag, pending[index].op.name(), pending[index].req.mask,
+                 pending[index].cycle);
+      end
+      shown = 0;
+      foreach (live[key]) begin
+        if (shown++ >= 8) break;
+        $display(
+            "    lane warp %0d tag %0d lane %0d %s address %08h, request cycle %0d, accept cycle %0d",
+            live[key].warp, live[key].tag, live[key].lane, live[key].op.name(), live[key].address,
+            live[key].request_cycle, live[key].accept_cycle);
+      end
+    endfunction
+
     // ------------------------------------------------------------------------
     // End of test
     // ------------------------------------------------------------------------

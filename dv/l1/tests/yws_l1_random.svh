@@ -18,6 +18,7 @@ localparam int RANDOM_SECTOR_GROUPS = 4;
 localparam int RANDOM_SECTOR_OWNERS = NUM_WARPS / SECTORS;
 localparam int SHARED_UNITS = 256;
 localparam int RANDOM_DRAIN = 400_000;
+localparam int DRAIN_NOTICE = 10;
 
 // Operation mix, in the order of the weights
 localparam int MIX_LD = 0;
@@ -282,6 +283,28 @@ endclass
 yws_l1_random_stimulus stimulus;
 
 // ============================================================================
+// Drain
+// ============================================================================
+
+// Waits like wait_idle, and shows what the model still waits for before the
+// watchdog ends a hung run
+task automatic model_drain(int max_cycles);
+  int waited;
+  waited = 0;
+  while (!system_idle()) begin
+    if (
+        waited++
+        >= max_cycles ||
+            cycle - last_progress >= longint'(watchdog_cycles) - longint'(DRAIN_NOTICE)) begin
+      model.show();
+      break;
+    end
+    @(posedge clk);
+  end
+  wait_idle(max_cycles);
+endtask
+
+// ============================================================================
 // Random test body
 // ============================================================================
 
@@ -403,10 +426,10 @@ task automatic test_random(bit stress);
   for (int phase = 0; phase < stimulus.plan.phases; phase++) begin
     if (stress) random_stress_knobs();
     random_phase();
-    if (pick_range(0, 1) == 0) wait_idle(RANDOM_DRAIN);
+    if (pick_range(0, 1) == 0) model_drain(RANDOM_DRAIN);
     if (pick_range(0, 2) == 0) random_resize_windows();
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
   random_check_counters();
   if (model.lanes_unknown != 0) begin
     $display("[%0d] %0d load lanes had no known value", cycle, model.lanes_unknown);
@@ -467,7 +490,7 @@ task automatic perf_warm_lines(addr_t base, int lines);
   for (int line = 0; line < lines; line++) begin
     send(stimulus.line_load(line % NUM_WARPS, base + addr_t'(line * LINE_BYTES)));
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
 endtask
 
 task automatic test_perf_hit();
@@ -481,7 +504,7 @@ task automatic test_perf_hit();
          index % NUM_WARPS, PERF_HIT_BASE + addr_t'(pick_range(0, PERF_HIT_LINES - 1) * LINE_BYTES)
          ));
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
   perf_counter(ADDR_SECTOR_MISSES, "SECTOR_MISSES", 0);
   perf_counter(ADDR_ACCESSES, "ACCESSES", PERF_REQUESTS);
   perf_report("perf_hit", perf_accept_rate(), PERF_HIT_TARGET);
@@ -509,7 +532,7 @@ task automatic test_perf_shared();
     end
     send(req);
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
 
   apb_write(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
   model.clear_stats();
@@ -524,7 +547,7 @@ task automatic test_perf_shared();
     end
     send(req);
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
   perf_counter(ADDR_CONFLICT_PASSES, "CONFLICT_PASSES", 0);
   perf_counter(ADDR_ACCESSES, "ACCESSES", PERF_REQUESTS);
   perf_report("perf_shared", perf_accept_rate(), PERF_SHARED_TARGET);
@@ -558,7 +581,7 @@ task automatic test_perf_conflict();
     for (int kind = 0; kind < 2; kind++) begin
       apb_write(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
       send((kind == 0) ? store : load);
-      wait_idle(RANDOM_DRAIN);
+      model_drain(RANDOM_DRAIN);
       apb_read(ADDR_ACCESSES, accesses);
       apb_read(ADDR_CONFLICT_PASSES, passes);
       if (accesses == 32'(ways) && passes == 32'(ways - 1)) begin
@@ -596,7 +619,7 @@ task automatic test_perf_latency();
          PERF_HIT_BASE + addr_t'(pick_range(
              0, PERF_HIT_LINES - 1) * LINE_BYTES)
          ));
-    wait_idle(RANDOM_DRAIN);
+    model_drain(RANDOM_DRAIN);
     wait_cycles(pick_range(0, 5));
   end
   for (int sample = 0; sample < PERF_LATENCY_SAMPLES; sample ++) begin
@@ -605,7 +628,7 @@ task automatic test_perf_latency();
          ));
     wait_cycles(2);
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
 
   low  = model.latency_min;
   high = model.latency_max;
@@ -635,7 +658,7 @@ task automatic test_perf_miss_stream();
   for (int index = 0; index < PERF_REQUESTS; index++) begin
     send(stimulus.line_load(index % NUM_WARPS, PERF_MISS_BASE + addr_t'(index * LINE_BYTES)));
   end
-  wait_idle(RANDOM_DRAIN);
+  model_drain(RANDOM_DRAIN);
   rate = 0.0;
   if (model.last_writeback_cycle > model.first_writeback_cycle) begin
     rate = real'(PERF_REQUESTS - 1) /
