@@ -91,12 +91,26 @@ module yws_l1_coalesce
   // Global grouping
   // ==========================================================================
 
-  lane_mask_t lowest_lane;
-  logic       lowest_any_unused;
-  line_t      lowest_line;
-  line_t      line_tree         [2*LEAVES];
-  lane_mask_t line_match;
-  lane_mask_t global_lanes;
+  // Every pair of lanes is compared on its line from the held record, beside
+  // the search for the lowest remaining lane, so that only one AND-OR follows
+  // the search in the loop. A select of the lowest lane's line followed by 32
+  // compares does not fit the cycle at the slow corner.
+  lane_matrix_t same_line;
+  lane_mask_t   lowest_lane;
+  logic         lowest_any_unused;
+  lane_mask_t   global_lanes;
+  line_t        lowest_line;
+  line_t        line_tree         [2*LEAVES];
+
+  for (genvar i = 0; i < NUM_LANES; i++) begin : g_line_row
+    for (genvar j = 0; j < NUM_LANES; j++) begin : g_line_column
+      if (j < i) begin : g_mirror
+        assign same_line[i][j] = same_line[j][i];
+      end else begin : g_compare
+        assign same_line[i][j] = head.line[i] == head.line[j];
+      end
+    end
+  end
 
   yws_lowest_set #(
       .N(NUM_LANES)
@@ -106,6 +120,11 @@ module yws_l1_coalesce
       .set_any_x    (lowest_any_unused)
   );
 
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_global
+    assign global_lanes[lane] = remaining[lane] && |(lowest_lane & same_line[lane]);
+  end
+
+  // Line of the access, off the loop
   always_comb begin
     line_tree[0] = '0;
     for (int leaf = 0; leaf < LEAVES; leaf++) begin
@@ -121,12 +140,6 @@ module yws_l1_coalesce
   end
 
   assign lowest_line = line_tree[1];
-
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_line_match
-    assign line_match[lane] = head.line[lane] == lowest_line;
-  end
-
-  assign global_lanes = remaining & line_match;
 
   // ==========================================================================
   // Shared pass
