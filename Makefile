@@ -29,7 +29,7 @@ L1_CHK_F     := rtl/l1/chk.f
 L1_TB_F      := dv/l1/tb/tb.f
 L1_SRC       := $(shell cat $(L1_F))
 L1_CHK_SRC   := $(shell cat $(L1_CHK_F) 2>/dev/null)
-L1_TB_SRC    := $(shell cat $(L1_TB_F) 2>/dev/null) $(wildcard dv/l1/tests/*.svh dv/l1/model/*.sv)
+L1_TB_SRC    := $(filter-out +%,$(shell cat $(L1_TB_F) 2>/dev/null)) $(wildcard dv/l1/tests/*.svh dv/l1/model/*.sv)
 L1_UNITS     := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/l1/unit/*/tb.f))))
 
 VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
@@ -237,10 +237,14 @@ gls:
 # Every row runs and its result is written back into doc/mutants.rst
 mutants:
 	dv/tools/mutants run --jobs 3
+	dv/tools/mutants --block l1 run --jobs 3
 
 # Rows recorded as killed must still be killed; the table is not touched
 mutants-check:
-	dv/tools/mutants run --check --jobs $(JOBS)
+	@status=0; \
+	 dv/tools/mutants run --check --jobs $(JOBS) || status=1; \
+	 dv/tools/mutants --block l1 run --check --jobs $(JOBS) || status=1; \
+	 exit $$status
 
 # ============================================================================
 # Coverage
