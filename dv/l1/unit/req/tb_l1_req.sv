@@ -8,6 +8,7 @@ module tb_l1_req
 
   localparam longint WATCHDOG = 1000000;
   localparam int WARP_SPACE = 1 << WARP_W;
+  localparam int LINE_BYTES = 1 << OFFSET_W;
 
   typedef struct packed {
     logic [WINDOW_BASE_W-1:0] base;
