@@ -338,6 +338,31 @@ module yws_l1_coalesce_chk
     co_csr_events_c.replay == (co_tag_valid_c && (co_tag_access_c.kind == ACCESS_REPLAY)))
   else $error("replay event differs from the replay access");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_fill_paired :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_go && access_go);
+
+  c_fill_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_urgent);
+
+  c_fence_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_co_valid_a && (head_kind == ACCESS_FENCE) && !head_go);
+
+  c_head_passes_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) prt_co_replay_valid_c && head_go);
+
+  c_shared_full_conflict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    head_go && head_last && (head_kind == ACCESS_SHARED) && (int'(passes_q) == NUM_LANES - 1));
+
+  c_global_uncoalesced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    head_go && head_last && (head_kind == ACCESS_GLOBAL) && (int'(passes_q) == NUM_LANES - 1));
+
 endmodule
 
 bind yws_l1_coalesce yws_l1_coalesce_chk u_chk (.*);

@@ -184,6 +184,23 @@ module yws_l1_req_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_co_valid_a |-> matrix_ok)
   else $error("shared matrices inconsistent");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full);
+
+  c_a_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) req_co_valid_a && !co_req_ready_a);
+
+  c_window_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cta_l1_window_valid_x && l1_cta_window_ready_x);
+
+  c_error_logged :
+  cover property (@(posedge clk) disable iff (!rst_n) req_csr_error_valid_a);
+
 endmodule
 
 bind yws_l1_req yws_l1_req_chk u_chk (.*);
