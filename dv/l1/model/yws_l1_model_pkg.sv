@@ -11,6 +11,7 @@ package yws_l1_model_pkg;
   // ==========================================================================
 
   localparam int SHARED_WORDS = 1 << SHARED_WORD_W;
+  localparam int LINE_BYTES = 1 << OFFSET_W;
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int MESSAGE_LIMIT = 100;
   localparam int ACCEPT_DELAY_MIN = 6;
