@@ -35,6 +35,7 @@ package yws_l1_tb_pkg;
   localparam logic [31:0] ID_MAGIC = 32'h594C_3100;
 
   localparam int OPS = 6;
+  localparam int WINDOW_UNIT = 128;
   localparam int ACCEPT_DELAY_MIN = 6;
   localparam int TAGS = 1 << TAG_W;
 
@@ -341,7 +342,7 @@ package yws_l1_tb_pkg;
     static function bit shared_word(int warp, addr_t address, output int word);
       word = 0;
       if (address[1:0] != 2'b00) return 0;
-      if (longint'(address) >= longint'(window_size_of[warp]) * LINE_BYTES) return 0;
+      if (longint'(address) >= longint'(window_size_of[warp]) * WINDOW_UNIT) return 0;
       word = (window_base_of[warp] * NUM_BANKS + int'(address[14:2])) % (1 << SHARED_WORD_W);
       return 1;
     endfunction
