@@ -159,7 +159,7 @@ module tb_l1;
   event dump_state;
 
   task automatic send(l1_req_t req);
-    u_requester.push(req);
+    yws_l1_lanes::submit(req, 1'b0);
   endtask
 
   task automatic wait_cycles(int count);

@@ -68,24 +68,25 @@ module yws_l1_requester_bfm
   // Test-facing calls
   // ==========================================================================
 
-  function automatic void push(l1_req_t req);
-    push_expect(req, '0, '0);
-  endfunction
-
-  // Load whose lanes must return the given words
-  function automatic void push_expect(l1_req_t req, lane_mask_t expect_mask,
-                                      lane_data_t expect_data);
-    item_t item;
-    if (int'(req.warp) >= NUM_WARPS) fail($sformatf("request names warp %0d", req.warp));
-    item.req         = req;
-    item.expect_mask = expect_mask;
-    item.expect_data = expect_data;
-    item.order      = next_order++;
-    item.first_send = -1;
-    item.send       = -1;
-    item.resend     = 0;
-    queue[req.warp].push_back(item);
-    queued_total++;
+  // Requests submitted by tests join their warp's queue in submission order
+  function automatic void take_submitted();
+    submit_t submit;
+    item_t   item;
+    while (submitted.size() != 0) begin
+      submit = submitted.pop_front();
+      if (int'(submit.req.warp) >= NUM_WARPS) begin
+        fail($sformatf("request names warp %0d", submit.req.warp));
+      end
+      item.req         = submit.req;
+      item.expect_mask = submit.expect_mask;
+      item.expect_data = submit.expect_data;
+      item.order       = next_order++;
+      item.first_send  = -1;
+      item.send        = -1;
+      item.resend      = 0;
+      queue[submit.req.warp].push_back(item);
+      queued_total++;
+    end
   endfunction
 
   function automatic int queued(int warp);
@@ -97,11 +98,13 @@ module yws_l1_requester_bfm
   endfunction
 
   function automatic bit warp_idle(int warp);
-    return queue[warp].size() == 0 && !warp_busy(warp) && busy_tags[warp] == 0;
+    return submitted.size() == 0 && queue[warp].size() == 0 && !warp_busy(warp) &&
+        busy_tags[warp] == 0;
   endfunction
 
   function automatic bit accepts_done();
-    return queued_total == 0 && in_flight.size() == 0 && resend_total == 0 && !driving;
+    return submitted.size() == 0 && queued_total == 0 && in_flight.size() == 0 &&
+        resend_total == 0 && !driving;
   endfunction
 
   function automatic bit idle();
@@ -449,6 +452,7 @@ module yws_l1_requester_bfm
   function automatic void drive();
     bit stalled;
     in_reset = 0;
+    take_submitted();
     if (!driving && credits > 0) choose_request();
     ws_l1_req_valid_q    = driving;
     ws_l1_req_q          = driving ? driven.req : '0;

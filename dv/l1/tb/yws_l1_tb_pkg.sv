@@ -170,6 +170,15 @@ package yws_l1_tb_pkg;
   // Expected load data by warp, tag and lane
   word_t expected_data[NUM_WARPS][TAGS][int];
 
+  // Requests handed to the requester, with the data loads must return
+  typedef struct {
+    l1_req_t    req;
+    lane_mask_t expect_mask;
+    lane_data_t expect_data;
+  } submit_t;
+
+  submit_t submitted[$];
+
   // Windows as written and the shared words tests have stored
   int window_base_of[NUM_WARPS];
   int window_size_of[NUM_WARPS];
@@ -369,6 +378,31 @@ package yws_l1_tb_pkg;
           shared_shadow[word] = req.data[lane];
         end
       end
+    endfunction
+
+    // Loads may carry the data they must return. Global data comes from
+    // memory as it stands, so the caller makes sure no write to those words
+    // is pending.
+    static function void submit(l1_req_t req, bit check_data);
+      submit_t item;
+      item.req         = req;
+      item.expect_mask = '0;
+      item.expect_data = '0;
+      if (check_data) begin
+        case (req.opcode)
+          OPCODE_LD, OPCODE_LD_BYPASS: begin
+            item.expect_mask = req.mask;
+            item.expect_data = global_expect(req);
+          end
+          OPCODE_LD_SHARED: begin
+            item.expect_mask = req.mask;
+            item.expect_data = shared_expect(req);
+          end
+          OPCODE_ST_SHARED: shared_apply(req);
+          default: ;
+        endcase
+      end
+      submitted.push_back(item);
     endfunction
 
   endclass

@@ -38,22 +38,10 @@
     return yws_l1_lanes::range(low, high);
   endfunction
 
-  function automatic lane_data_t global_expect(l1_req_t req);
-    return yws_l1_lanes::global_expect(req);
-  endfunction
-
-  // Loads carry the data they must return. Global data comes from memory
-  // as it stands, so the caller makes sure no write to those words is pending.
+  // Loads carry the data they must return, shared stores update the words
+  // that later loads expect
   task automatic issue(l1_req_t req);
-    case (req.opcode)
-      OPCODE_LD, OPCODE_LD_BYPASS: u_requester.push_expect(req, req.mask, global_expect(req));
-      OPCODE_LD_SHARED: u_requester.push_expect(req, req.mask, yws_l1_lanes::shared_expect(req));
-      OPCODE_ST_SHARED: begin
-        yws_l1_lanes::shared_apply(req);
-        send(req);
-      end
-      default: send(req);
-    endcase
+    yws_l1_lanes::submit(req, 1'b1);
   endtask
 
   // ==========================================================================
@@ -592,7 +580,6 @@
     addr_t      base;
     addr_t      other;
     l1_req_t    req;
-    lane_data_t expected;
     knobs_directed();
     base  = line_base(11, 1);
     other = line_base(12, 1);
@@ -620,8 +607,7 @@
     req.addr[0] = other;
     req.addr[1] = base + 4;
     req.addr[2] = base + 32;
-    expected = global_expect(req);
-    u_requester.push_expect(req, req.mask, expected);
+    issue(req);
     wait_cycles(30);
     if (find_accept(21, 0, 0) >= 0) error("set-up: second access was not held by the memory slots");
 
