@@ -19,6 +19,7 @@ localparam int RANDOM_SECTOR_OWNERS = NUM_WARPS / SECTORS;
 localparam int SHARED_UNITS = 256;
 localparam int RANDOM_DRAIN = 400_000;
 localparam int DRAIN_NOTICE = 10;
+localparam int RANDOM_BACKLOG = 64;
 
 // Operation mix, in the order of the weights
 localparam int MIX_LD = 0;
@@ -246,7 +247,7 @@ class yws_l1_random_stimulus;
     plan.private_skew    = pick_range(0, 15);
     plan.window_units    = SHARED_UNITS / plan.warps;
     if (plan.window_units > 32) plan.window_units = 32;
-    plan.phases        = stress ? 5 : 6;
+    plan.phases        = 8;
     plan.ops_per_phase = pick_range(8, 16) * NUM_WARPS / plan.warps;
     if (plan.ops_per_phase > 200) plan.ops_per_phase = 200;
     plan.misaligned_percent    = pick_range(0, 1);
@@ -369,13 +370,23 @@ task automatic random_phase();
     total += left[warp];
   end
   while (total > 0) begin
+    while (random_backlog() > RANDOM_BACKLOG) @(posedge clk);
     do warp = pick_range(0, stimulus.plan.warps - 1); while (left[warp] == 0);
     send(stimulus.next_request(warp));
     left[warp]--;
     total--;
     if (pick_range(0, 3) == 0) wait_cycles(pick_range(0, 4));
+    if (stimulus.plan.stress && pick_range(0, 255) == 0) random_stress_knobs();
   end
 endtask
+
+// Requests queued in the requester and not yet sent
+function automatic int random_backlog();
+  int count;
+  count = 0;
+  for (int warp = 0; warp < NUM_WARPS; warp++) count += u_requester.queued(warp);
+  return count;
+endfunction
 
 // Window sizes change between phases, inside each warp's own units
 task automatic random_resize_windows();
