@@ -275,13 +275,19 @@ module tb_l1_resp
   // Monitors
   // ==========================================================================
 
+  // A reset that is low from time zero has no falling edge, so the flops
+  // take it at the first clock edge. Outputs are checked from the second.
+  int reset_edges;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      if (l1_ws_accept_valid_a || l1_ws_wb_valid_w) begin
+      reset_edges++;
+      if (reset_edges > 1 && (l1_ws_accept_valid_a || l1_ws_wb_valid_w)) begin
         $fatal(1, "valid output high in reset");
       end
     end else begin
+      reset_edges = 0;
       // Accept port, in request order with the union of the rejects
       if (l1_ws_accept_valid_a && ws_l1_accept_ready_a) begin
         int id;
@@ -602,6 +608,36 @@ module tb_l1_resp
     $display("latency: writeback valid two cycles after the command, 20 loads");
   endtask
 
+  // Back-to-back single-access hit loads with both ports ready keep up one
+  // request per cycle, so the reservations never hold C
+  task automatic test_throughput();
+    localparam int REQUESTS = 300;
+    int     accepts_before;
+    longint start;
+
+    set_defaults();
+    stall_percent        = 0;
+    accept_ready_percent = 100;
+    wb_ready_percent     = 100;
+    bubble_percent       = 0;
+    miss_percent         = 0;
+    reject_percent       = 0;
+    zero_percent         = 0;
+    full_mask            = 1'b1;
+    for (int n = 0; n < REQUESTS; n++) queue_request(1'b1, 1);
+    accepts_before = accepts_seen;
+    start          = cycle;
+    while (accepts_seen - accepts_before < REQUESTS) begin
+      step();
+      if (cycle - start > 2 * REQUESTS) $fatal(1, "throughput: requests stalled");
+    end
+    if (real'(REQUESTS) / real'(cycle - start) < 0.95) begin
+      $fatal(1, "throughput: %0d requests in %0d cycles", REQUESTS, cycle - start);
+    end
+    $display("throughput: %0d single-access loads accepted in %0d cycles", REQUESTS, cycle - start);
+    drain("throughput");
+  endtask
+
   // Uncoalesced hit loads with the writeback port held: every request that
   // got its record is accepted although no writeback leaves
   task automatic test_wb_stall_uncoalesced();
@@ -749,6 +785,7 @@ module tb_l1_resp
   initial begin
     void'($urandom(SEED));
     cycle                 = 0;
+    reset_edges           = 0;
     last_progress         = 0;
     next_id               = 0;
     accepts_seen          = 0;
@@ -770,6 +807,7 @@ module tb_l1_resp
     rst_n = 1'b1;
 
     test_latency();
+    test_throughput();
     check_capacity("after reset");
     test_wb_stall_uncoalesced();
     check_capacity("writeback stall");
