@@ -284,25 +284,19 @@ endclass
 yws_l1_random_stimulus stimulus;
 
 // ============================================================================
-// Drain
+// Hang report
 // ============================================================================
 
-// Waits like wait_idle, and shows what the model still waits for before the
-// watchdog ends a hung run
-task automatic model_drain(int max_cycles);
-  int waited;
-  waited = 0;
-  while (!system_idle()) begin
-    if (
-        waited++
-        >= max_cycles ||
-            cycle - last_progress >= longint'(watchdog_cycles) - longint'(DRAIN_NOTICE)) begin
-      model.show();
-      break;
-    end
+// Shows what the model still waits for just before the watchdog ends a
+// hung run
+task automatic model_watch();
+  forever begin
     @(posedge clk);
+    if (cycle - last_progress == longint'(watchdog_cycles) - longint'(DRAIN_NOTICE)) begin
+      model.report();
+      model.show();
+    end
   end
-  wait_idle(max_cycles);
 endtask
 
 // ============================================================================
@@ -437,10 +431,10 @@ task automatic test_random(bit stress);
   for (int phase = 0; phase < stimulus.plan.phases; phase++) begin
     if (stress) random_stress_knobs();
     random_phase();
-    if (pick_range(0, 1) == 0) model_drain(RANDOM_DRAIN);
+    if (pick_range(0, 1) == 0) wait_idle(RANDOM_DRAIN);
     if (pick_range(0, 2) == 0) random_resize_windows();
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
   random_check_counters();
   if (model.lanes_unknown != 0) begin
     $display("[%0d] %0d load lanes had no known value", cycle, model.lanes_unknown);
@@ -501,7 +495,7 @@ task automatic perf_warm_lines(addr_t base, int lines);
   for (int line = 0; line < lines; line++) begin
     send(stimulus.line_load(line % NUM_WARPS, base + addr_t'(line * LINE_BYTES)));
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
 endtask
 
 task automatic test_perf_hit();
@@ -515,7 +509,7 @@ task automatic test_perf_hit();
          index % NUM_WARPS, PERF_HIT_BASE + addr_t'(pick_range(0, PERF_HIT_LINES - 1) * LINE_BYTES)
          ));
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
   perf_counter(ADDR_SECTOR_MISSES, "SECTOR_MISSES", 0);
   perf_counter(ADDR_ACCESSES, "ACCESSES", PERF_REQUESTS);
   perf_report("perf_hit", perf_accept_rate(), PERF_HIT_TARGET);
@@ -543,7 +537,7 @@ task automatic test_perf_shared();
     end
     send(req);
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
 
   apb_write(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
   model.clear_stats();
@@ -558,7 +552,7 @@ task automatic test_perf_shared();
     end
     send(req);
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
   perf_counter(ADDR_CONFLICT_PASSES, "CONFLICT_PASSES", 0);
   perf_counter(ADDR_ACCESSES, "ACCESSES", PERF_REQUESTS);
   perf_report("perf_shared", perf_accept_rate(), PERF_SHARED_TARGET);
@@ -592,7 +586,7 @@ task automatic test_perf_conflict();
     for (int kind = 0; kind < 2; kind++) begin
       apb_write(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
       send((kind == 0) ? store : load);
-      model_drain(RANDOM_DRAIN);
+      wait_idle(RANDOM_DRAIN);
       apb_read(ADDR_ACCESSES, accesses);
       apb_read(ADDR_CONFLICT_PASSES, passes);
       if (accesses == 32'(ways) && passes == 32'(ways - 1)) begin
@@ -630,7 +624,7 @@ task automatic test_perf_latency();
          PERF_HIT_BASE + addr_t'(pick_range(
              0, PERF_HIT_LINES - 1) * LINE_BYTES)
          ));
-    model_drain(RANDOM_DRAIN);
+    wait_idle(RANDOM_DRAIN);
     wait_cycles(pick_range(0, 5));
   end
   for (int sample = 0; sample < PERF_LATENCY_SAMPLES; sample ++) begin
@@ -639,7 +633,7 @@ task automatic test_perf_latency();
          ));
     wait_cycles(2);
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
 
   low  = model.latency_min;
   high = model.latency_max;
@@ -669,7 +663,7 @@ task automatic test_perf_miss_stream();
   for (int index = 0; index < PERF_REQUESTS; index++) begin
     send(stimulus.line_load(index % NUM_WARPS, PERF_MISS_BASE + addr_t'(index * LINE_BYTES)));
   end
-  model_drain(RANDOM_DRAIN);
+  wait_idle(RANDOM_DRAIN);
   rate = 0.0;
   if (model.last_writeback_cycle > model.first_writeback_cycle) begin
     rate = real'(PERF_REQUESTS - 1) /
@@ -687,6 +681,9 @@ endtask
 task automatic run_model_test(input string name, output bit found);
   stimulus = new();
   found    = 1;
+  fork
+    model_watch();
+  join_none
   case (name)
     "random":           test_random(0);
     "random_stress":    test_random(1);
