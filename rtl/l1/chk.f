@@ -5,3 +5,5 @@ rtl/l1/chk/yws_l1_mem_chk.sv
 rtl/l1/chk/yws_l1_coalesce_chk.sv
 rtl/l1/chk/yws_l1_req_chk.sv
 rtl/l1/chk/yws_l1_resp_chk.sv
+rtl/l1/chk/yws_l1_tag_chk.sv
+rtl/l1/chk/yws_l1_prt_chk.sv
