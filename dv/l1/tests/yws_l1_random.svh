@@ -377,7 +377,7 @@ endtask
 // Requests queued in the requester and not yet sent
 function automatic int random_backlog();
   int count;
-  count = 0;
+  count = submitted.size();
   for (int warp = 0; warp < NUM_WARPS; warp++) count += u_requester.queued(warp);
   return count;
 endfunction
