@@ -613,10 +613,9 @@ cycles after it started.
 The bound holds when the memory request port is always ready, the fill of
 every read is ready to be offered at most ``L`` cycles after the read's
 handshake and is offered from then on, and the accept and writeback ports are
-always ready. While ``w`` holds, no
-other warp allocates, so every entry that existed when the hold started
-retires within ``B`` cycles of its start. The terms of ``B`` are listed
-below.
+always ready. While ``w`` holds, no other warp allocates, so every entry that
+existed when the hold started retires within ``B`` cycles of its start. The
+terms of ``B`` are listed below.
 
 .. list-table::
    :header-rows: 1
