@@ -105,7 +105,10 @@ UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
                 $(addprefix $(BUILD)/unit/,$(addsuffix _dual/result,$(DUAL_UNITS)))
 TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 
-L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS)))
+# The 1R1W wrapper is also run in its ASAP7 build, on the macro model
+L1_ASAP7_UNITS  := ram_1r1w
+L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS))) \
+                   $(addprefix $(BUILD)/l1/unit/,$(addsuffix _asap7/result,$(L1_ASAP7_UNITS)))
 L1_TOP_BIN   := $(BUILD)/l1/top/l1/obj/Vtb_l1
 
 test: $(UNIT_RESULTS) $(TOP_BINS) $(L1_UNIT_RESULTS) $(L1_TOP_BIN)
@@ -151,6 +154,16 @@ $(BUILD)/l1/unit/%/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_S
 	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log l1_unit_$* $$? > $@; \
 	 else echo "FAIL l1_unit_$* build" > $@; fi
+	@cat $@
+
+$(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -DYWS_ASAP7 -Mdir $(@D)/obj -f $< \
+	     --top-module tb_l1_$* > $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	   dv/tools/regress verdict $(@D)/run.log l1_unit_$*_asap7 $$? > $@; \
+	 else echo "FAIL l1_unit_$*_asap7 build" > $@; fi
 	@cat $@
 
 # L1 top-level tests, listed in dv/l1/tests/tests.list
