@@ -654,11 +654,14 @@ endtask
 // Coalesced loads of distinct lines, memory at a fixed 100 cycles; lines per
 // cycle from the first writeback to the last
 task automatic test_perf_miss_stream();
-  real rate;
+  real          rate;
+  logic  [31:0] rejects;
+  string        causes;
 
   perf_quiet_knobs();
   mem_latency_min = PERF_MISS_LATENCY;
   mem_latency_max = PERF_MISS_LATENCY;
+  apb_write(ADDR_CTRL, CTRL_CLEAR_COUNTERS);
   model.clear_stats();
   for (int index = 0; index < PERF_REQUESTS; index++) begin
     send(stimulus.line_load(index % NUM_WARPS, PERF_MISS_BASE + addr_t'(index * LINE_BYTES)));
@@ -671,6 +674,14 @@ task automatic test_perf_miss_stream();
   end
   $display("[%0d] %0d lines, writebacks from cycle %0d to %0d, %0d requests with resends", cycle,
            PERF_REQUESTS, model.first_writeback_cycle, model.last_writeback_cycle, model.requests);
+
+  // Reject counts by cause, for the record
+  causes = "";
+  for (int cause = 0; cause < REJECT_CAUSES; cause++) begin
+    apb_read(ADDR_REJECTS + 12'(4 * cause), rejects);
+    causes = {causes, $sformatf(" %s %0d", reject_cause_e'(cause), rejects)};
+  end
+  $display("[%0d] accesses rejected:%s", cycle, causes);
   perf_report("perf_miss_stream", rate, PERF_MISS_TARGET);
 endtask
 
