@@ -111,7 +111,8 @@ module yws_l1_req_chk
 
   // Checked from the second edge in reset, because a simulation that starts
   // with reset low has no reset edge to clear the flops before the first.
-  logic reset_held_q;
+  // The flag starts low so that the first edge is never checked.
+  logic reset_held_q = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_held_q <= !rst_n;
