@@ -167,9 +167,13 @@ $(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_
 	@cat $@
 
 # L1 top-level tests, listed in dv/l1/tests/tests.list
+# The test tasks compile to a few large coroutine functions that gcc took
+# over 20 minutes on at -O1, so the L1 top is compiled at -O0 in small pieces
+CFLAGS_L1_TOP := -CFLAGS -O0 --output-split-cfuncs 500
+
 $(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F)
 	@mkdir -p $(BUILD)/l1/top/l1
-	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_TOP) -j 4 -Mdir $(@D) \
+	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_L1_TOP) -j 4 -Mdir $(@D) \
 	  -f $(L1_F) -f $(L1_CHK_F) -f $(L1_TB_F) --top-module tb_l1 \
 	  > $(BUILD)/l1/top/l1/build.log 2>&1 || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
 
