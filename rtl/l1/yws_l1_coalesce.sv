@@ -47,6 +47,7 @@ module yws_l1_coalesce
 
   localparam int LEAVES = 1 << LANE_W;
   localparam int FILL_WAIT_W = $clog2(FILL_WAIT_LIMIT + 1);
+  localparam int SECTOR_W = $clog2(SECTORS);
 
   // ==========================================================================
   // Head request
@@ -242,9 +243,9 @@ module yws_l1_coalesce
   // Lanes whose bank the fill writes, from registered inputs only, so the
   // overlap test adds one AND and a reduction behind the grouping.
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_fill_lane
-    assign fill_lanes_head[lane] = mem_co_fill_c.sectors[head.bank[lane][BANK_W-1-:2]];
+    assign fill_lanes_head[lane] = mem_co_fill_c.sectors[head.bank[lane][BANK_W-1-:SECTOR_W]];
     assign fill_lanes_replay[lane] = prt_co_replay_c.mask[lane] &&
-        mem_co_fill_c.sectors[prt_co_replay_c.bank[lane][BANK_W-1-:2]];
+        mem_co_fill_c.sectors[prt_co_replay_c.bank[lane][BANK_W-1-:SECTOR_W]];
   end
 
   assign fill_overlap = replay_go ? |fill_lanes_replay : |(fill_lanes_head & head_lanes);
