@@ -18,7 +18,7 @@ localparam int RANDOM_SECTOR_GROUPS = 4;
 localparam int RANDOM_SECTOR_OWNERS = NUM_WARPS / SECTORS;
 localparam int SHARED_UNITS = 256;
 localparam int RANDOM_DRAIN = 400_000;
-localparam int DRAIN_NOTICE = 10;
+localparam int HANG_NOTICE = 10;
 localparam int RANDOM_BACKLOG = 64;
 
 // Operation mix, in the order of the weights
@@ -70,7 +70,6 @@ class yws_l1_random_stimulus;
   int           window_size[NUM_WARPS];
   int           next_tag   [NUM_WARPS];
 
-
   function l1_req_t base_request(int warp, logic [OPCODE_W-1:0] opcode);
     l1_req_t req;
     req            = '0;
@@ -85,15 +84,16 @@ class yws_l1_random_stimulus;
   endfunction
 
   function lane_mask_t draw_mask();
-    int choice;
+    lane_mask_t half;
+    int         choice;
     choice = pick_range(0, 99);
     if (choice < 60) return '1;
     if (choice < 85) return lane_mask_t'({$urandom(), $urandom()});
     if (choice < 90) return lane_mask_t'(1) << pick_range(0, NUM_LANES - 1);
     if (choice < 95) return '0;
-    return (pick_range(
-        0, 1
-    ) == 0) ? lane_mask_t'({(NUM_LANES / 2) {1'b1}}) : ~lane_mask_t'({(NUM_LANES / 2) {1'b1}});
+    half = lane_mask_t'({(NUM_LANES / 2) {1'b1}});
+    if (choice < 98) return half;
+    return ~half;
   endfunction
 
   // Word index of each lane inside a region of the given size in words
@@ -238,7 +238,6 @@ class yws_l1_random_stimulus;
     endcase
   endfunction
 
-
   function void draw_plan(bit stress);
     plan.stress          = stress;
     plan.warps           = (pick_range(0, 3) == 0) ? pick_range(1, NUM_WARPS) : NUM_WARPS;
@@ -250,8 +249,8 @@ class yws_l1_random_stimulus;
     plan.phases        = 8;
     plan.ops_per_phase = pick_range(8, 16) * NUM_WARPS / plan.warps;
     if (plan.ops_per_phase > 200) plan.ops_per_phase = 200;
-    plan.misaligned_percent    = pick_range(0, 1);
-    plan.outside_percent       = pick_range(0, 2);
+    plan.misaligned_percent    = pick_range(1, 2);
+    plan.outside_percent       = pick_range(1, 3);
     plan.imm_percent           = pick_range(0, 30);
     plan.weight[MIX_LD]        = pick_range(20, 40);
     plan.weight[MIX_ST]        = pick_range(10, 25);
@@ -292,7 +291,7 @@ yws_l1_random_stimulus stimulus;
 task automatic model_watch();
   forever begin
     @(posedge clk);
-    if (cycle - last_progress == longint'(watchdog_cycles) - longint'(DRAIN_NOTICE)) begin
+    if (cycle - last_progress == longint'(watchdog_cycles) - longint'(HANG_NOTICE)) begin
       model.report();
       model.show();
     end
