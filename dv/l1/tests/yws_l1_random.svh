@@ -381,7 +381,7 @@ function automatic int random_backlog();
   return count;
 endfunction
 
-// Window sizes change between phases, inside each warp's own units
+// Window sizes change inside each warp's own units
 task automatic random_resize_windows();
   for (int warp = 0; warp < stimulus.plan.warps; warp++) begin
     if (pick_range(0, 9) != 0) continue;
@@ -430,8 +430,13 @@ task automatic test_random(bit stress);
   for (int phase = 0; phase < stimulus.plan.phases; phase++) begin
     if (stress) random_stress_knobs();
     random_phase();
-    if (pick_range(0, 1) == 0) wait_idle(RANDOM_DRAIN);
-    if (pick_range(0, 2) == 0) random_resize_windows();
+
+    // Windows change only in a drained block, because set_window holds the
+    // warp back and would also hold back a resend that the warp still owes
+    if (pick_range(0, 1) == 0) begin
+      wait_idle(RANDOM_DRAIN);
+      if (pick_range(0, 1) == 0) random_resize_windows();
+    end
   end
   wait_idle(RANDOM_DRAIN);
   random_check_counters();
