@@ -423,15 +423,20 @@ module yws_l1_prt
   // Replay offer
   // ==========================================================================
 
-  // The lowest complete entry not yet started is walked from its head, one
-  // waiter per handshake. The record read for a waiter is offered in the
-  // next cycle and held until taken, since the RAM keeps its read data
-  // between reads.
+  // Complete entries are started in turn, the next above the last one
+  // started first, so that a stream of low-numbered entries cannot hold back
+  // a high one. An entry is walked from its head, one waiter per handshake.
+  // The record read for a waiter is offered in the next cycle and held until
+  // taken, since the RAM keeps its read data between reads.
   logic        offer_valid_q;
   entry_t      offer_entry_q;
   waiter_t     offer_waiter_q;
   logic        offer_last_q;
   entry_mask_t replay_ready;
+  entry_mask_t replay_above;
+  entry_mask_t above_onehot;
+  entry_mask_t lowest_onehot;
+  logic        above_any;
   logic        replay_any;
   entry_t      replay_entry;
   logic        replay_step;
@@ -443,31 +448,52 @@ module yws_l1_prt
 
   assign replay_ready = entry_live & entry_complete & ~entry_taken_q;
 
+  always_comb begin
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      replay_above[e] = replay_ready[e] && (entry_t'(e) > offer_entry_q);
+    end
+  end
+
   yws_lowest_set #(
       .N(PRT_ENTRIES)
-  ) u_replay_pick (
+  ) u_replay_above (
+      .set_request_x(replay_above),
+      .set_lowest_x (above_onehot),
+      .set_any_x    (above_any)
+  );
+
+  yws_lowest_set #(
+      .N(PRT_ENTRIES)
+  ) u_replay_lowest (
       .set_request_x(replay_ready),
-      .set_lowest_x (replay_pick_onehot),
+      .set_lowest_x (lowest_onehot),
       .set_any_x    (replay_any)
   );
 
-  assign replay_entry  = entry_index(replay_pick_onehot);
-  assign handshake     = offer_valid_q && co_prt_replay_ready_c;
-  assign replay_step   = handshake && !offer_last_q;
-  assign replay_finish = handshake && offer_last_q;
-  assign replay_start  = replay_any && (!offer_valid_q || replay_finish);
-  assign offer_en      = replay_start || replay_step;
-  assign next_waiter   = waiter_next_q[offer_waiter_q];
-  assign start_head    = entry_head_q[replay_entry];
-  assign start_tail    = entry_tail_q[replay_entry];
-  assign ram_read      = offer_en;
-  assign ram_read_addr = replay_step ? next_waiter : start_head;
+  assign replay_pick_onehot = above_any ? above_onehot : lowest_onehot;
+  assign replay_entry       = entry_index(replay_pick_onehot);
+  assign handshake          = offer_valid_q && co_prt_replay_ready_c;
+  assign replay_step        = handshake && !offer_last_q;
+  assign replay_finish      = handshake && offer_last_q;
+  assign replay_start       = replay_any && (!offer_valid_q || replay_finish);
+  assign offer_en           = replay_start || replay_step;
+  assign next_waiter        = waiter_next_q[offer_waiter_q];
+  assign start_head         = entry_head_q[replay_entry];
+  assign start_tail         = entry_tail_q[replay_entry];
+  assign ram_read           = offer_en;
+  assign ram_read_addr      = replay_step ? next_waiter : start_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
-    end else if (offer_en || handshake) begin
-      offer_valid_q <= offer_en;
+      offer_entry_q <= '0;
+    end else begin
+      if (offer_en || handshake) begin
+        offer_valid_q <= offer_en;
+      end
+      if (replay_start) begin
+        offer_entry_q <= replay_entry;
+      end
     end
   end
 
@@ -478,8 +504,7 @@ module yws_l1_prt
     if (replay_step) begin
       offer_last_q <= (next_waiter == entry_tail_q[offer_entry_q]);
     end else if (replay_start) begin
-      offer_entry_q <= replay_entry;
-      offer_last_q  <= (start_head == start_tail);
+      offer_last_q <= (start_head == start_tail);
     end
     if (handshake) begin
       replay_waiter_t1 <= offer_waiter_q;
