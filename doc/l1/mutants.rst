@@ -71,7 +71,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ne_to_eq
      - control
      - top:ops_each
-     - pending
+     - killed
    * - L02
      - rtl/l1/yws_l1_req.sv
      - 265
@@ -80,7 +80,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ne_to_eq
      - control
      - top:ops_each
-     - pending
+     - killed
    * - L03
      - rtl/l1/yws_l1_req.sv
      - 326
@@ -89,7 +89,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - bitand_to_or
      - data
      - top:ops_each
-     - pending
+     - survived
    * - L04
      - rtl/l1/yws_l1_req.sv
      - 354
@@ -98,7 +98,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - top:ops_each
-     - pending
+     - survived
    * - L05
      - rtl/l1/yws_l1_coalesce.sv
      - 218
@@ -107,7 +107,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - eq_to_ne
      - data
      - coalesce
-     - pending
+     - killed
    * - L06
      - rtl/l1/yws_l1_coalesce.sv
      - 252
@@ -116,7 +116,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - and_to_or
      - control
      - coalesce
-     - pending
+     - killed
    * - L07
      - rtl/l1/yws_l1_coalesce.sv
      - 285
@@ -125,7 +125,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - bitand_to_or
      - control
      - coalesce
-     - pending
+     - killed
    * - L08
      - rtl/l1/yws_l1_coalesce.sv
      - 133
@@ -134,7 +134,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - control
      - coalesce
-     - pending
+     - killed
    * - L09
      - rtl/l1/yws_l1_coalesce.sv
      - 125
