@@ -59,6 +59,16 @@ module tb_l1;
   initial clk = 1'b0;
   always #(CLOCK_HALF) clk = ~clk;
 
+  // Flops start from random values, and those behind an internal reset that
+  // starts asserted only reset on the first edge, so the bound checkers skip
+  // that edge as the port checks below do
+  initial begin
+    cycle = 0;
+    $assertoff(0, u_l1);
+    @(negedge clk);
+    $asserton(0, u_l1);
+  end
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
@@ -154,8 +164,8 @@ module tb_l1;
   // Test-facing calls
   // ==========================================================================
 
-  bit   window_busy;
-  bit   apb_busy;
+  bit   window_busy = 0;
+  bit   apb_busy = 0;
   event dump_state;
 
   task automatic send(l1_req_t req);
@@ -340,7 +350,7 @@ module tb_l1;
   end
 
   // Watchdog, cycle limit and model mismatches
-  int model_errors_seen;
+  int model_errors_seen = 0;
 
   always @(posedge clk) begin
     if (system_idle()) last_progress = cycle;

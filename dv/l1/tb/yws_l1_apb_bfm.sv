@@ -17,7 +17,7 @@ module yws_l1_apb_bfm
 );
 
   // Edge of the last completed access
-  longint access_edge;
+  longint access_edge = 0;
 
   initial begin
     apb_l1_psel_x    = 1'b0;

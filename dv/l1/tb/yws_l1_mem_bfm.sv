@@ -115,6 +115,11 @@ module yws_l1_mem_bfm
   function automatic void enter_reset();
     drive_idle();
     if (in_reset) return;
+    clear();
+    in_reset = 1;
+  endfunction
+
+  function automatic void clear();
     fills.delete();
     acks.delete();
     foreach (read_sectors[id]) read_sectors[id] = '0;
@@ -126,7 +131,6 @@ module yws_l1_mem_bfm
     writes_expected = 0;
     writes_received = 0;
     fill_ready_low  = 0;
-    in_reset        = 1;
   endfunction
 
   // ==========================================================================
@@ -312,7 +316,7 @@ module yws_l1_mem_bfm
 
   initial begin
     drive_idle();
-    foreach (read_sectors[id]) read_sectors[id] = '0;
+    clear();
     forever begin
       @(posedge clk or negedge rst_n);
       if (rst_n === 1'b1) sample();

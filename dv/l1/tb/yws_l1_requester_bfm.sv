@@ -149,6 +149,11 @@ module yws_l1_requester_bfm
   function automatic void enter_reset();
     drive_idle();
     if (in_reset) return;
+    clear();
+    in_reset = 1;
+  endfunction
+
+  function automatic void clear();
     in_flight.delete();
     resend_total = 0;
     busy_total   = 0;
@@ -168,7 +173,6 @@ module yws_l1_requester_bfm
     wb_was_valid      = 0;
     accept_stall_left = 0;
     wb_stall_left     = 0;
-    in_reset          = 1;
   endfunction
 
   // ==========================================================================
@@ -326,9 +330,11 @@ module yws_l1_requester_bfm
     progress();
   endfunction
 
-  // A load's tag is free once every lane is accepted and written back
+  // A load's tag is free once every lane is accepted and written back, and
+  // no resend of it is waiting or on the port
   function automatic void release_tag(int warp, int tag);
     if (!tag_busy[warp][tag] || load_lanes[warp][tag] != '0) return;
+    if (driving && int'(driven.req.warp) == warp && int'(driven.req.tag) == tag) return;
     if (awaiting[warp] && in_flight_holds(warp, tag)) return;
     if (resend_valid[warp] && int'(resend_item[warp].req.tag) == tag &&
         is_load(resend_item[warp].req.opcode)) begin
@@ -387,8 +393,8 @@ module yws_l1_requester_bfm
     end
 
     if (l1_ws_accept_valid_a && ws_l1_accept_ready_a) sample_accept();
-    if (l1_ws_wb_valid_w && ws_l1_wb_ready_w) sample_writeback();
     sample_request();
+    if (l1_ws_wb_valid_w && ws_l1_wb_ready_w) sample_writeback();
 
     accept_was_valid = l1_ws_accept_valid_a && !ws_l1_accept_ready_a;
     accept_held      = l1_ws_accept_a;
@@ -469,8 +475,12 @@ module yws_l1_requester_bfm
   // Main loop
   // ==========================================================================
 
+  // Every variable is set here, since the simulator starts them random
   initial begin
     drive_idle();
+    clear();
+    next_order   = 0;
+    queued_total = 0;
     for (int warp = 0; warp < NUM_WARPS; warp++) window_block[warp] = 0;
     forever begin
       @(posedge clk or negedge rst_n);

@@ -95,53 +95,53 @@ package yws_l1_tb_pkg;
   // Counters and measurement hooks
   // ==========================================================================
 
-  longint cycle;
-  longint last_progress;
-  longint last_transfer;
+  longint cycle = 0;
+  longint last_progress = 0;
+  longint last_transfer = 0;
   longint reset_release_cycle = -1;
-  int errors_seen;
+  int errors_seen = 0;
 
   // Port transfers since the test began
-  longint count_requests;
-  longint count_first_sends;
-  longint count_resends;
-  longint count_accepts;
-  longint count_rejected_accepts;
-  longint count_writebacks;
-  longint count_wb_lanes;
-  longint count_mem_reads;
-  longint count_mem_writes;
-  longint count_fills;
-  longint count_acks;
-  longint count_credits;
+  longint count_requests = 0;
+  longint count_first_sends = 0;
+  longint count_resends = 0;
+  longint count_accepts = 0;
+  longint count_rejected_accepts = 0;
+  longint count_writebacks = 0;
+  longint count_wb_lanes = 0;
+  longint count_mem_reads = 0;
+  longint count_mem_writes = 0;
+  longint count_fills = 0;
+  longint count_acks = 0;
+  longint count_credits = 0;
 
   // Writes that accepted stores will send, one per line named by performed
   // lanes, and writes the memory has seen, both since the last reset
-  longint writes_expected;
-  longint writes_received;
+  longint writes_expected = 0;
+  longint writes_received = 0;
 
   // First send of the request holding each warp and tag, for latency
   longint first_send_cycle[NUM_WARPS][TAGS];
 
   // Last transfer on each port, with its cycle
   l1_req_t last_request;
-  longint last_request_cycle;
+  longint last_request_cycle = 0;
   l1_accept_t last_accept;
-  longint last_accept_cycle;
-  longint last_accept_first_send;
+  longint last_accept_cycle = 0;
+  longint last_accept_first_send = 0;
   l1_wb_t last_wb;
-  longint last_wb_cycle;
-  longint last_wb_valid_cycle;
-  longint last_wb_first_send;
+  longint last_wb_cycle = 0;
+  longint last_wb_valid_cycle = 0;
+  longint last_wb_first_send = 0;
   longint last_credit_cycle = -1;
   longint first_credit_cycle = -1;
   longint first_request_cycle = -1;
 
   // Writeback latency from the first send of the request
-  longint wb_latency_min;
-  longint wb_latency_max;
-  longint wb_latency_sum;
-  longint wb_latency_count;
+  longint wb_latency_min = 0;
+  longint wb_latency_max = 0;
+  longint wb_latency_sum = 0;
+  longint wb_latency_count = 0;
 
   event request_event;
   event accept_event;
@@ -180,10 +180,10 @@ package yws_l1_tb_pkg;
   submit_t submitted[$];
 
   // Windows as written and the shared words tests have stored
-  int window_base_of[NUM_WARPS];
-  int window_size_of[NUM_WARPS];
+  int window_base_of[NUM_WARPS] = '{default: 0};
+  int window_size_of[NUM_WARPS] = '{default: 0};
   word_t shared_shadow[int];
-  int unsigned data_serial;
+  int unsigned data_serial = 0;
 
   // ==========================================================================
   // Backing store
@@ -358,7 +358,7 @@ package yws_l1_tb_pkg;
 
     static function lane_data_t shared_expect(l1_req_t req);
       lane_data_t expected;
-      int         word;
+      int         word = 0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         expected[lane] = '0;
         if (!req.mask[lane] || !shared_word(int'(req.warp), lane_address(req, lane), word)) begin
@@ -372,7 +372,7 @@ package yws_l1_tb_pkg;
 
     // Highest lane naming a word wins
     static function void shared_apply(l1_req_t req);
-      int word;
+      int word = 0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (req.mask[lane] && shared_word(int'(req.warp), lane_address(req, lane), word)) begin
           shared_shadow[word] = req.data[lane];
@@ -408,13 +408,13 @@ package yws_l1_tb_pkg;
   endclass
 
   function automatic void read_knob(string name, ref int value);
-    int number;
+    int number = 0;
     if ($value$plusargs({name, "=%d"}, number)) value = number;
   endfunction
 
   // Command-line overrides
   function automatic void read_plusargs();
-    longint limit;
+    longint limit = 0;
     read_knob("MEM_LAT_MIN", mem_latency_min);
     read_knob("MEM_LAT_MAX", mem_latency_max);
     read_knob("MEM_READY_PCT", mem_ready_percent);

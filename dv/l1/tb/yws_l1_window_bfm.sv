@@ -13,7 +13,7 @@ module yws_l1_window_bfm
     output l1_window_t cta_l1_window_x
 );
 
-  longint last_edge;
+  longint last_edge = 0;
 
   initial begin
     cta_l1_window_valid_x = 1'b0;

@@ -108,9 +108,13 @@
   // Registers
   // ==========================================================================
 
-  // Counters and the log are exact after 16 cycles with no transfer
+  // Counters and the log are exact after 16 cycles with no transfer. Reads
+  // taken while a test keeps traffic going only check lower bounds.
   task automatic settle();
-    while (cycle - last_transfer <= 16) @(posedge clk);
+    repeat (64) begin
+      if (cycle - last_transfer > 16) break;
+      @(posedge clk);
+    end
   endtask
 
   task automatic clear_counters();
@@ -769,7 +773,6 @@
     localparam int EARLY = 20;
     addr_t   store_line;
     l1_req_t req;
-    longint  ack_cycle;
     knobs_directed();
     store_line = line_base(1, 9);
     for (int warp = 1; warp < NUM_WARPS; warp++) preload_line(line_base(warp, 10));
@@ -780,11 +783,10 @@
     clear_counters();
     clear_counts();
 
-    // Store with its acknowledgement held, then hits around the FENCE
+    // Store with its acknowledgement held, then hits around the FENCE with
+    // the writeback port held low
     ack_hold          = 1;
-    wb_stall_permille = 30;
-    wb_stall_min      = 20;
-    wb_stall_max      = 200;
+    wb_ready_hold_low = 1;
     issue(strided(0, 0, OPCODE_ST, store_line, 4, '1));
     wait_for("store write", DRAIN, writes_received, 1);
     for (int warp = 1; warp < NUM_WARPS; warp++) begin
@@ -795,19 +797,31 @@
       end
       issue(req);
     end
-    wait_cycles(600);
+    wait_cycles(300);
+
+    // The loads ahead of the FENCE drain while it waits
+    wb_ready_hold_low = 0;
+    wb_stall_permille = 30;
+    wb_stall_min      = 5;
+    wb_stall_max      = 40;
+    wait_cycles(500);
     if (find_accept(0, 1, 0) >= 0) error("FENCE accepted with its store not acknowledged");
     for (int warp = 1; warp < EARLY; warp++) begin
-      if (!u_requester.warp_idle(warp)) error($sformatf("warp %0d ahead of the FENCE waits", warp));
+      if (!u_requester.warp_idle(warp)) begin
+        error($sformatf("warp %0d ahead of the FENCE waits, accepted %0b", warp,
+                        find_accept(warp, 0, 0) >= 0));
+      end
+    end
+    for (int warp = EARLY; warp < NUM_WARPS; warp++) begin
+      if (find_accept(warp, 0, 0) >= 0) error($sformatf("warp %0d passed the FENCE", warp));
     end
 
     ack_hold = 0;
     wait_for("acknowledgement", DRAIN, count_acks, 1);
-    ack_cycle = ack_log[0];
-    check_fence_after_acks(0, 1, ack_cycle);
+    check_fence_after_acks(0, 1, ack_log[0]);
     wb_stall_permille = 0;
     wait_idle(DRAIN);
-    check_reg_range("FENCE_WAIT", ADDR_FENCE_WAIT, 100, 64'hFFFF_FFFF);
+    check_reg_range("FENCE_WAIT", ADDR_FENCE_WAIT, 500, 64'hFFFF_FFFF);
 
     // Every line invalid after the FENCE
     clear_counters();
@@ -1393,8 +1407,8 @@
       ack_in_reset = round % 2 == 1;
 
       // Requests, a window write, an APB read and memory all waiting
-      issue(strided(1, 0, OPCODE_LD, base, 4, '1));
-      issue(strided(2, 0, OPCODE_ST, base + 4 * round, 0, 1));
+      issue(strided(10, 0, OPCODE_LD, base, 4, '1));
+      issue(strided(11, 0, OPCODE_ST, base + (1 << OFFSET_W) + 4 * round, 0, 1));
       fork
         set_window(3, round, 1);
         apb_read(ADDR_ID, id);
@@ -1424,7 +1438,7 @@
       // reset was ignored
       issue(strided(3, 0, OPCODE_ST_SHARED, addr_t'(0), 4, '1));
       issue(strided(3, 1, OPCODE_LD_SHARED, addr_t'(0), 4, '1));
-      issue(strided(4, 0, OPCODE_LD, base, 4, '1));
+      issue(strided(12, 0, OPCODE_LD, base, 4, '1));
       wait_idle(DRAIN);
       check_reg("ERROR_COUNT[ACK_PROTOCOL]", error_count_addr(ERROR_ACK_PROTOCOL), 0);
       random_global(8, 40);
