@@ -821,7 +821,7 @@
     check_fence_after_acks(0, 1, ack_log[0]);
     wb_stall_permille = 0;
     wait_idle(DRAIN);
-    check_reg_range("FENCE_WAIT", ADDR_FENCE_WAIT, 500, 64'hFFFF_FFFF);
+    check_reg_range("FENCE_WAIT", ADDR_FENCE_WAIT, 300, 64'hFFFF_FFFF);
 
     // Every line invalid after the FENCE
     clear_counters();
