@@ -332,7 +332,8 @@ formal:
 model:
 	@status=0; \
 	 dv/murphi/run_models.sh $(BUILD)/model || status=1; \
-	 dv/l1/murphi/run_models.sh $(BUILD)/l1model || status=1; \
+	 dv/murphi/run_models.sh $(BUILD)/l1model dv/l1/murphi/yws_l1_messages.m \
+	   dv/l1/murphi/yws_l1_pipeline.m || status=1; \
 	 exit $$status
 
 clean:

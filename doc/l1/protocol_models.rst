@@ -20,11 +20,11 @@ File                                  Content
 ===================================== ============================================
 ``dv/l1/murphi/yws_l1_messages.m``    One line: messages, PRT entry, data order
 ``dv/l1/murphi/yws_l1_pipeline.m``    One set: T1 to D1, cycle by cycle
-``dv/l1/murphi/run_models.sh``        Generates, compiles and runs both checkers
 ===================================== ============================================
 
-``run_models.sh [out_dir]`` writes the generated C, the checkers and their logs
-to ``build/l1model`` unless another folder is given. Each checker is compiled
+``make model`` runs both with the issue engine's runner,
+``dv/murphi/run_models.sh out_dir model.m ...``, which writes the generated C,
+the checkers and their logs to ``build/l1model``. Each checker is compiled
 with ``cc -O2 -mcx16``, runs with two threads and stuttering deadlock
 detection, and is stopped after 300 s. The script exits non-zero if a tool is
 missing, if a checker reports an error, a deadlock or a liveness failure, or if

@@ -10,7 +10,17 @@ out_dir="${1:-${repo_root}/build/model}"
 
 time_limit=300
 threads=2
-models=(yws_ldst_replay yws_scoreboard)
+
+# Model files after the output folder, the issue engine's two by default
+if (($# > 1)); then
+  sources=("${@:2}")
+else
+  sources=("${script_dir}/yws_ldst_replay.m" "${script_dir}/yws_scoreboard.m")
+fi
+models=()
+for source in "${sources[@]}"; do
+  models+=("$(basename "${source}" .m)")
+done
 
 # ----------------------------------------------------------------------------
 # Tools
@@ -37,8 +47,9 @@ mkdir -p "${out_dir}"
 passed=0
 failed=0
 
-for model in "${models[@]}"; do
-  source_file="${script_dir}/${model}.m"
+for index in "${!models[@]}"; do
+  model=${models[index]}
+  source_file=${sources[index]}
   c_file="${out_dir}/${model}.c"
   checker="${out_dir}/${model}"
   log="${out_dir}/${model}.log"
