@@ -471,9 +471,10 @@ never lost or made, and gives ``abc pdr`` the relation between the two
 counts.
 
 The proofs follow the two-cycle register-file pipeline. The collector
-registers its bank grant at the end of C1 and drives the RAM pins in C2, and
-the writeback chooses its write in C1 and writes the RAM, pops the FIFO and
-releases the scoreboard entry in C2. Every access to a bank port is
+grants a bank in C1 and the bank registers the request and drives the RAM pins
+in C2, and the writeback chooses its write in C1, and the bank writes the RAM
+in C2 while the writeback pops the FIFO and releases the scoreboard entry. The
+harnesses copy the bank's request flops where a property needs the C2 value. Every access to a bank port is
 therefore counted in C2. A write FIFO that is full takes a writeback in the
 cycle its head writes the RAM, and a writeback for a free pending-write entry
 is queued and leaves without a write, which the tracked-write property checks
