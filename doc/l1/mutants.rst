@@ -45,8 +45,9 @@ Draw    Seed                        Units (control, data) and test
 3. Table
 ========
 
-A unit's rows join ``make mutants-check`` once its test passes on the
-unmutated RTL. The table below lists every row with the result of its last
+L03 and L04 survived ``top:ops_each`` and were given the request intake's
+unit test, ``req``. A unit's rows join ``make
+mutants-check`` once its test passes on the unmutated RTL. The table below lists every row with the result of its last
 recorded run, and ``pending`` marks a row that has not been run.
 
 .. list-table::
@@ -88,8 +89,8 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ``assign error_lane[k] = |(error_lowest | lanes_with_bit);``
      - bitand_to_or
      - data
-     - top:ops_each
-     - survived
+     - req
+     - killed
    * - L04
      - rtl/l1/yws_l1_req.sv
      - 354
@@ -97,8 +98,8 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ``error_d.cause   = |(error_lowest & lane_misaligned) ? ERROR_WINDOW : ERROR_MISALIGNED;``
      - swap_arms
      - data
-     - top:ops_each
-     - survived
+     - req
+     - killed
    * - L05
      - rtl/l1/yws_l1_coalesce.sv
      - 218
