@@ -356,9 +356,10 @@ this README's change, and timed out here only beside the test builds.
   rejected warp can in principle be passed over again, as the L1
   specification states.
 - The L1 has no line and branch coverage, no formal proofs and no full-size
-  synthesis yet. Of its 30 planted faults, four have been run: L01 and L02 are
-  killed by `ops_each`, L03 and L04 survive it, and the other 26 rows are
-  pending. Its data array and memory interface have no unit testbench of their
+  synthesis yet. Of its 30 planted faults, eight have been run and are killed:
+  L01 and L02 by `ops_each`, L03 and L04 by the request intake's unit test
+  after they survived `ops_each`, and L05 to L08 by the coalescer's unit test.
+  The other 22 rows are pending. Its data array and memory interface have no unit testbench of their
   own and are tested at the top level only.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
