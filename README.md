@@ -304,7 +304,7 @@ has not been synthesized yet.
 `.ci/run` was started on a clean clone of commit `4907bb6` with an empty home
 directory, on a machine that was also running two layout flows and other
 builds, and with the proofs and planted faults run beside the other steps.
-The figures it gave before this README was written are below. That commit
+It counted 298 passed and 2 failed in 52 minutes. That commit
 lacks a later correction to the expected FENCE wait of `fence_writes`, and on
 the README's commit the whole L1 top-level list was run again with `make`
 (72 passed, 0 failed, `perf_miss_stream` known). CI now runs the proofs and
@@ -316,9 +316,13 @@ planted faults alone, after the other steps.
 | `make test`, engine: 11 unit and 158 top-level    | 169 passed, 0 failed                          |
 | `make test`, L1: 7 unit and 73 top-level runs     | 77 passed, 1 failed (`fence_writes@2`), 2 known |
 | `make formal`, SymbiYosys proofs                  | 8 of 9 proved, `stack` cut off at 540 s       |
-| `make coverage`, `make mutants-check`             | not finished when this README was written     |
+| `make coverage`, lines                            | 100.0 % (350 of 350), target 90 %             |
+| `make coverage`, branches                         | 99.4 % (344 of 346), target 90 %              |
+| `make coverage`, cover points                     | 23 of 23 hit                                  |
+| `make mutants-check`, planted faults              | 35 killed (29 engine, 6 L1), M31 waived       |
 
-The `stack` proof passed alone in earlier runs and in the register-file work of
+On the README's commit L03 and L04, killed by the request intake's unit test,
+join the check as well. The `stack` proof passed alone in earlier runs and in the register-file work of
 this README's change, and timed out here only beside the test builds.
 
 ## Known issues
