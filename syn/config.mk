@@ -177,9 +177,6 @@ export MACRO_BLOCKAGE_HALO = 2
 # default search stops short of that.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 
-# The synchronized reset is buffered by placement, so its recovery, removal
-# and output paths are timed from clock tree synthesis on. A unit has no
-# synchronizer and times its rst_n input throughout.
-ifeq ($(YWS_UNIT),)
-  export PRE_CTS_TCL      = $(YWS_ROOT)/syn/reset_timed.tcl
-endif
+# Port delays are budgeted against the built clock tree in every layout, and
+# the tops also time their synchronized reset from clock tree synthesis on
+export PRE_CTS_TCL        = $(YWS_ROOT)/syn/pre_cts.tcl

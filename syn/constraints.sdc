@@ -18,14 +18,20 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 set clk_port        [get_ports $clk_port_name]
 set data_inputs     [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 
+# Port delays are taken from a virtual clock that stands for the neighbouring
+# blocks' flops. Those flops sit behind a clock tree as deep as this block's,
+# so once the tree is built its source latency is set to this block's own
+# insertion delay (syn/pre_cts.tcl). Until then both clocks are ideal.
+create_clock -name clk_io -period $clk_period
+
 # Neighbouring blocks use 30 % of the cycle at most and at least 5 %, leaving 70 % here
 set io_delay_max    [expr {0.30 * $clk_period}]
 set io_delay_min    [expr {0.05 * $clk_period}]
 
-set_input_delay  -clock clk -max $io_delay_max $data_inputs
-set_input_delay  -clock clk -min $io_delay_min $data_inputs
-set_output_delay -clock clk -max $io_delay_max [all_outputs]
-set_output_delay -clock clk -min $io_delay_min [all_outputs]
+set_input_delay  -clock clk_io -max $io_delay_max $data_inputs
+set_input_delay  -clock clk_io -min $io_delay_min $data_inputs
+set_output_delay -clock clk_io -max $io_delay_max [all_outputs]
+set_output_delay -clock clk_io -min $io_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load         4.0                                [all_outputs]
@@ -46,6 +52,6 @@ if { [current_design] in {yws_single yws_dual yws_l1} } {
   # The synchronized reset is one unbuffered net to every flop until placement
   # buffers it, so its recovery, removal and output paths are left out of
   # synthesis timing and placement. The layout flow removes this exception
-  # before clock tree synthesis (reset_timed.tcl), so they are timed from there.
+  # before clock tree synthesis (pre_cts.tcl), so they are timed from there.
   set_false_path -from [get_cells -hierarchical *u_reset_sync*]
 }

@@ -98,6 +98,11 @@ if grep -nE "^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|se
   fail "timing exception in $results/6_final.sdc"
 fi
 
+# The port budget must have reached the final constraints
+latency_line=$(grep -E "^set_clock_latency -source .*clk_io" "$results/6_final.sdc" || true)
+[[ -n $latency_line ]] || fail "no clk_io source latency in $results/6_final.sdc"
+echo "$latency_line" > "$work/io_latency"
+
 wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 [[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries from the flow"

@@ -1,0 +1,54 @@
+# ============================================================================
+# pre_cts.tcl : port budget and reset timing around the clock tree
+# ============================================================================
+
+# ============================================================================
+# Port-delay budget
+# ============================================================================
+
+# Once the tree is built, and before its hold and setup repair, the virtual
+# clock clk_io gets as source latency the midpoint of this block's rising-edge
+# insertion delays. A neighbouring block's flops are clocked through a tree of
+# the same depth, so the port delays keep their share of the cycle relative to
+# the flops they meet. The latency is set with -source because a virtual
+# clock's network latency is dropped after the tree is built.
+proc yws_io_latency_set {} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk]
+  set text [sta::redirect_string_end]
+
+  if { ![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+)\s+latency} $text -> lo hi] } {
+    error "pre_cts: no rising-edge latency in the clock latency report:\n$text"
+  }
+  set latency [expr { ($lo + $hi) / 2.0 }]
+  set_clock_latency -source $latency [get_clocks clk_io]
+  puts [format "pre_cts: clk insertion delay %.1f to %.1f, clk_io source latency %.1f" \
+          $lo $hi $latency]
+}
+
+rename clock_tree_synthesis yws_flow_clock_tree_synthesis
+proc clock_tree_synthesis { args } {
+  yws_flow_clock_tree_synthesis {*}$args
+  yws_io_latency_set
+}
+
+# ============================================================================
+# Synchronized reset, variant tops only
+# ============================================================================
+
+# Placement has buffered the synchronized reset, so the exception on the
+# synchronizer is removed here and recovery, removal and the ws_env_rst_n
+# output are timed by clock tree synthesis, routing and the final report.
+if { [current_design] in {yws_single yws_dual} } {
+  set sync_cells [get_cells -hierarchical *u_reset_sync*]
+  if { [llength $sync_cells] == 0 } {
+    error "pre_cts: no reset synchronizer cells found"
+  }
+  unset_path_exceptions -from $sync_cells
+
+  set env_paths [find_timing_paths -to [get_ports ws_env_rst_n] -path_delay max]
+  if { [llength $env_paths] == 0 } {
+    error "pre_cts: ws_env_rst_n is still untimed after removing the exception"
+  }
+  puts "pre_cts: exception on [llength $sync_cells] synchronizer cells removed"
+}
