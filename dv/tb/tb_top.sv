@@ -141,15 +141,16 @@ module tb_top;
   );
 
   yws_apb_bfm u_apb (
-      .clk             (clk),
-      .apb_ws_psel_x   (apb_ws_psel_x),
-      .apb_ws_penable_x(apb_ws_penable_x),
-      .apb_ws_pwrite_x (apb_ws_pwrite_x),
-      .apb_ws_paddr_x  (apb_ws_paddr_x),
-      .apb_ws_pwdata_x (apb_ws_pwdata_x),
-      .ws_apb_prdata_x (ws_apb_prdata_x),
-      .ws_apb_pready_x (ws_apb_pready_x),
-      .ws_apb_pslverr_x(ws_apb_pslverr_x)
+      .clk    (clk),
+      .cycle  (cycle),
+      .psel   (apb_ws_psel_x),
+      .penable(apb_ws_penable_x),
+      .pwrite (apb_ws_pwrite_x),
+      .paddr  (apb_ws_paddr_x),
+      .pwdata (apb_ws_pwdata_x),
+      .prdata (ws_apb_prdata_x),
+      .pready (ws_apb_pready_x),
+      .pslverr(ws_apb_pslverr_x)
   );
 
   for (genvar port = 0; port < NUM_SCHED; port++) begin : g_port

@@ -2,56 +2,63 @@
 // yws_apb_bfm.sv : APB3 host for the control registers
 // ============================================================================
 
-module yws_apb_bfm
-  import yws_tb_pkg::*;
-(
-    input  logic        clk,
-    output logic        apb_ws_psel_x,
-    output logic        apb_ws_penable_x,
-    output logic        apb_ws_pwrite_x,
-    output logic [11:0] apb_ws_paddr_x,
-    output logic [31:0] apb_ws_pwdata_x,
-    input  logic [31:0] ws_apb_prdata_x,
-    input  logic        ws_apb_pready_x,
-    input  logic        ws_apb_pslverr_x
+module yws_apb_bfm (
+    input  logic          clk,
+    input  longint        cycle,
+    output logic          psel,
+    output logic          penable,
+    output logic          pwrite,
+    output logic   [11:0] paddr,
+    output logic   [31:0] pwdata,
+    input  logic   [31:0] prdata,
+    input  logic          pready,
+    input  logic          pslverr
 );
 
   // Edge of the last completed access
-  longint access_edge;
+  longint access_edge = 0;
 
   initial begin
-    apb_ws_psel_x    = 1'b0;
-    apb_ws_penable_x = 1'b0;
-    apb_ws_pwrite_x  = 1'b0;
-    apb_ws_paddr_x   = '0;
-    apb_ws_pwdata_x  = '0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
   end
+
+  // Failures are reported here in the format of the testbench packages,
+  // which this model does not import.
+  function automatic void fail(string message);
+    $display("[%0d] ERROR %s", cycle, message);
+    $fatal(1, message);
+  endfunction
 
   // ==========================================================================
   // Transfers
   // ==========================================================================
 
+  // Setup phase may start in reset, the access phase waits for pready
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           output logic [31:0] read_data, output logic error);
     @(negedge clk);
-    apb_ws_psel_x    = 1'b1;
-    apb_ws_penable_x = 1'b0;
-    apb_ws_pwrite_x  = write;
-    apb_ws_paddr_x   = address;
-    apb_ws_pwdata_x  = write ? data : '0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = write ? data : '0;
 
     @(negedge clk);
-    apb_ws_penable_x = 1'b1;
+    penable = 1'b1;
 
-    do @(posedge clk); while (ws_apb_pready_x !== 1'b1);
-    read_data   = ws_apb_prdata_x;
-    error       = ws_apb_pslverr_x;
+    do @(posedge clk); while (pready !== 1'b1);
+    read_data   = prdata;
+    error       = pslverr;
     access_edge = cycle;
 
     @(negedge clk);
-    apb_ws_psel_x    = 1'b0;
-    apb_ws_penable_x = 1'b0;
-    apb_ws_pwrite_x  = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
   endtask
 
   task automatic write(input logic [11:0] address, input logic [31:0] data, output logic error);

@@ -148,16 +148,17 @@ module tb_l1;
       .cta_l1_window_x      (cta_l1_window_x)
   );
 
-  yws_l1_apb_bfm u_apb (
-      .clk             (clk),
-      .apb_l1_psel_x   (apb_l1_psel_x),
-      .apb_l1_penable_x(apb_l1_penable_x),
-      .apb_l1_pwrite_x (apb_l1_pwrite_x),
-      .apb_l1_paddr_x  (apb_l1_paddr_x),
-      .apb_l1_pwdata_x (apb_l1_pwdata_x),
-      .l1_apb_prdata_x (l1_apb_prdata_x),
-      .l1_apb_pready_x (l1_apb_pready_x),
-      .l1_apb_pslverr_x(l1_apb_pslverr_x)
+  yws_apb_bfm u_apb (
+      .clk    (clk),
+      .cycle  (cycle),
+      .psel   (apb_l1_psel_x),
+      .penable(apb_l1_penable_x),
+      .pwrite (apb_l1_pwrite_x),
+      .paddr  (apb_l1_paddr_x),
+      .pwdata (apb_l1_pwdata_x),
+      .prdata (l1_apb_prdata_x),
+      .pready (l1_apb_pready_x),
+      .pslverr(l1_apb_pslverr_x)
   );
 
   // ==========================================================================
