@@ -371,6 +371,7 @@ module tb_l1;
 
   `include "yws_l1_directed.svh"
   `include "yws_l1_random.svh"
+  `include "yws_l1_rules.svh"
 
   task automatic end_test();
     wait_idle(END_DRAIN);
@@ -418,6 +419,7 @@ module tb_l1;
     found = 0;
     run_directed(test_name, found);
     if (!found) run_model_test(test_name, found);
+    if (!found) run_rules(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
     end_test();
   end
