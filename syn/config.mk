@@ -134,12 +134,9 @@ ifeq ($(YWS_UNIT),sched)
 endif
 
 # A fakeram7_256x32 with its halo is 24 x 54 um, taller than the stack's core
-# at 35 %, and the register file holds sixteen of them at this size
+# at 35 %
 ifeq ($(YWS_UNIT),stack)
   YWS_UTILIZATION         = 20
-endif
-ifeq ($(YWS_UNIT),regfile)
-  YWS_UTILIZATION         = 18
 endif
 
 # The dual collector is laid out module by module. Its units, dispatch,
@@ -171,6 +168,16 @@ endif
 # space between them to standard cells.
 export MACRO_PLACE_HALO    = 8 6
 export MACRO_BLOCKAGE_HALO = 2
+
+# The detailed router's memory grows with the die. The register file's 16
+# macros at 18 % with the halos above gave a 184 um die, whose routing was
+# stopped by this machine's 24 GB at a third of its first pass, so its macros
+# are packed with narrow halos into a die of about 115 um.
+ifeq ($(YWS_UNIT),regfile)
+  YWS_UTILIZATION          = 45
+  export MACRO_PLACE_HALO    = 2 2
+  export MACRO_BLOCKAGE_HALO = 1
+endif
 
 # Placement buffers macro pins from on top of macros that stand at the core
 # edge, so the nearest free row can be about 30 um away. The legalizer's
