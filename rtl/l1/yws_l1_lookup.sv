@@ -101,6 +101,8 @@ module yws_l1_lookup
   sector_mask_t   prt_tag_entry_requested_t2;
   logic           prt_tag_entry_free_t2;
   logic           prt_tag_waiter_free_t2;
+  logic           prt_tag_entry_spare_t2;
+  logic           prt_tag_waiter_spare_t2;
   logic           prt_tag_fill_valid_t2;
   set_t           prt_tag_fill_set_t2;
   way_t           prt_tag_fill_way_t2;
@@ -146,6 +148,8 @@ module yws_l1_lookup
       .prt_tag_entry_requested_t2(prt_tag_entry_requested_t2),
       .prt_tag_entry_free_t2     (prt_tag_entry_free_t2),
       .prt_tag_waiter_free_t2    (prt_tag_waiter_free_t2),
+      .prt_tag_entry_spare_t2    (prt_tag_entry_spare_t2),
+      .prt_tag_waiter_spare_t2   (prt_tag_waiter_spare_t2),
       .prt_tag_fill_valid_t2     (prt_tag_fill_valid_t2),
       .prt_tag_fill_set_t2       (prt_tag_fill_set_t2),
       .prt_tag_fill_way_t2       (prt_tag_fill_way_t2),
@@ -212,6 +216,8 @@ module yws_l1_lookup
       .prt_tag_entry_requested_t2(prt_tag_entry_requested_t2),
       .prt_tag_entry_free_t2     (prt_tag_entry_free_t2),
       .prt_tag_waiter_free_t2    (prt_tag_waiter_free_t2),
+      .prt_tag_entry_spare_t2    (prt_tag_entry_spare_t2),
+      .prt_tag_waiter_spare_t2   (prt_tag_waiter_spare_t2),
       .prt_tag_fill_valid_t2     (prt_tag_fill_valid_t2),
       .prt_tag_fill_set_t2       (prt_tag_fill_set_t2),
       .prt_tag_fill_way_t2       (prt_tag_fill_way_t2),

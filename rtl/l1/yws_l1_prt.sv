@@ -47,6 +47,8 @@ module yws_l1_prt
     output sector_mask_t prt_tag_entry_requested_t2,
     output logic         prt_tag_entry_free_t2,
     output logic         prt_tag_waiter_free_t2,
+    output logic         prt_tag_entry_spare_t2,
+    output logic         prt_tag_waiter_spare_t2,
 
     // Fill and retirement for the tag unit
     output logic         prt_tag_fill_valid_t2,
@@ -388,6 +390,44 @@ module yws_l1_prt
       replay_valid_t2 <= replay_valid_t1;
     end
   end
+
+  // ==========================================================================
+  // Free counts
+  // ==========================================================================
+
+  // Kept beside the free masks, so that a second free entry or waiter is a
+  // flop compare at T2 and not a second search over the masks
+  localparam int ENTRY_COUNT_W = ENTRY_W + 1;
+  localparam int WAITER_COUNT_W = WAITER_W + 1;
+
+  logic [ ENTRY_COUNT_W-1:0] entry_free_count_q;
+  logic [WAITER_COUNT_W-1:0] waiter_free_count_q;
+  logic                      waiter_give_t2;
+  logic                      entry_count_en_t2;
+  logic                      waiter_count_en_t2;
+
+  assign waiter_give_t2     = lkp_prt_replay_t2 && replay_valid_t2;
+  assign entry_count_en_t2  = tag_prt_allocate_t2 != lkp_prt_release_t2;
+  assign waiter_count_en_t2 = waiter_push_t2 != waiter_give_t2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free_count_q  <= ENTRY_COUNT_W'(PRT_ENTRIES);
+      waiter_free_count_q <= WAITER_COUNT_W'(WAITERS);
+    end else begin
+      if (entry_count_en_t2) begin
+        entry_free_count_q <= tag_prt_allocate_t2 ? entry_free_count_q - 1'b1 :
+                                                    entry_free_count_q + 1'b1;
+      end
+      if (waiter_count_en_t2) begin
+        waiter_free_count_q <= waiter_push_t2 ? waiter_free_count_q - 1'b1 :
+                                                waiter_free_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign prt_tag_entry_spare_t2  = |entry_free_count_q[ENTRY_COUNT_W-1:1];
+  assign prt_tag_waiter_spare_t2 = |waiter_free_count_q[WAITER_COUNT_W-1:1];
 
   // ==========================================================================
   // Waiter records

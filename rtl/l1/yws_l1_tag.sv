@@ -33,6 +33,8 @@ module yws_l1_tag
     input sector_mask_t prt_tag_entry_requested_t2,
     input logic         prt_tag_entry_free_t2,
     input logic         prt_tag_waiter_free_t2,
+    input logic         prt_tag_entry_spare_t2,
+    input logic         prt_tag_waiter_spare_t2,
 
     // Fill and retirement
     input logic         prt_tag_fill_valid_t2,
@@ -77,6 +79,27 @@ module yws_l1_tag
     return index;
   endfunction
 
+  function automatic warp_t warp_index(logic [NUM_WARPS-1:0] onehot);
+    warp_t index;
+    index = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      index |= onehot[w] ? warp_t'(w) : '0;
+    end
+    return index;
+  endfunction
+
+  // At least two ways of the set open
+  function automatic logic two_open(logic [WAYS-1:0] open_way);
+    logic two;
+    two = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      for (int v = w + 1; v < WAYS; v++) begin
+        two |= open_way[w] && open_way[v];
+      end
+    end
+    return two;
+  endfunction
+
   // Tree pseudo-LRU: bit 0 points at the half holding the next victim (1 for
   // ways 2 and 3), bit 1 at the victim of ways 0 and 1, bit 2 at the victim
   // of ways 2 and 3. Reserved ways are skipped.
@@ -114,6 +137,7 @@ module yws_l1_tag
 
   logic                                  hold_active_q;
   warp_t                                 hold_warp_q;
+  set_t                                  hold_set_q;
   logic         [HOLD_W-1:0]             hold_count_q;
 
   // ==========================================================================
@@ -155,6 +179,7 @@ module yws_l1_tag
   lane_mask_t                miss_lanes_t2;
   way_t                      victim_t2;
   logic                      way_open_t2;
+  logic                      two_open_t2;
 
   assign tag_hit_t2 = |view_match_t2;
   assign hit_way_t2 = way_index(view_match_t2);
@@ -177,11 +202,16 @@ module yws_l1_tag
 
   assign victim_t2   = plru_victim(view_plru_t2, ~view_reserved_t2);
   assign way_open_t2 = tag_hit_t2 || !(&view_reserved_t2);
+  assign two_open_t2 = two_open(~view_reserved_t2);
 
   // ==========================================================================
   // Decision
   // ==========================================================================
 
+  logic          hold_other_t2;
+  logic          held_way_t2;
+  logic          held_entry_t2;
+  logic          held_waiter_t2;
   logic          held_t2;
   logic          closed_reject_t2;
   logic          complete_reject_t2;
@@ -201,7 +231,13 @@ module yws_l1_tag
   lane_mask_t    reject_t2;
   reject_cause_e reject_cause_t2;
 
-  assign held_t2 = hold_active_q && (lkp_tag_warp_t2 != hold_warp_q);
+  // Another warp must leave the holder one entry, one waiter and one way of
+  // its recorded set
+  assign hold_other_t2 = hold_active_q && (lkp_tag_warp_t2 != hold_warp_q);
+  assign held_way_t2 = hold_other_t2 && !tag_hit_t2 && (set_t2 == hold_set_q) && !two_open_t2;
+  assign held_entry_t2 = hold_other_t2 && !prt_tag_entry_spare_t2;
+  assign held_waiter_t2 = hold_other_t2 && !prt_tag_waiter_spare_t2;
+  assign held_t2 = held_waiter_t2 || (allocate_path_t2 && (held_way_t2 || held_entry_t2));
 
   // Paths of the access, at most one of them taken
   assign closed_reject_t2 = load_t2 && prt_tag_entry_hit_t2 && prt_tag_entry_closed_t2;
@@ -372,30 +408,145 @@ module yws_l1_tag
   end
 
   // ==========================================================================
+  // Waiting warps
+  // ==========================================================================
+
+  logic [NUM_WARPS-1:0] wait_q;
+  set_t [NUM_WARPS-1:0] wait_set_q;
+  logic                 wait_reject_t2;
+  logic                 wait_clear_t2;
+  logic [NUM_WARPS-1:0] wait_decided_t2;
+
+  assign wait_reject_t2 = (allocate_path_t2 || merge_path_t2) && resource_fail_t2;
+  assign wait_clear_t2  = decided_t2 && !wait_reject_t2;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wait
+    assign wait_decided_t2[w] = decided_t2 && (lkp_tag_warp_t2 == warp_t'(w));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[w] <= 1'b0;
+      end else if (wait_decided_t2[w]) begin
+        wait_q[w] <= wait_reject_t2;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wait_decided_t2[w] && wait_reject_t2) begin
+        wait_set_q[w] <= set_t2;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Turn order
+  // ==========================================================================
+
+  // Two searches run from the flops, one over every waiting warp and one
+  // without the warp decided at T2. The decision only picks between them, so
+  // a warp that stops waiting in the cycle of the hand-over is passed over
+  // without a search behind the decision.
+  logic  [NUM_WARPS-1:0]                later_t2;
+  logic  [          1:0][NUM_WARPS-1:0] turn_request_t2;
+  logic  [          1:0]                turn_any_t2;
+  warp_t [          1:0]                turn_warp_t2;
+  set_t  [          1:0]                turn_set_t2;
+  logic                                 next_any_t2;
+  warp_t                                next_warp_t2;
+  set_t                                 next_set_t2;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      later_t2[w] = warp_t'(w) > hold_warp_q;
+    end
+  end
+
+  assign turn_request_t2[0] = wait_q;
+  assign turn_request_t2[1] = wait_q & ~wait_decided_t2;
+
+  for (genvar k = 0; k < 2; k++) begin : g_turn
+    logic [NUM_WARPS-1:0] above_onehot;
+    logic [NUM_WARPS-1:0] lowest_onehot;
+    logic [NUM_WARPS-1:0] turn_onehot;
+    logic                 above_any;
+
+    yws_lowest_set #(
+        .N(NUM_WARPS)
+    ) u_above (
+        .set_request_x(turn_request_t2[k] & later_t2),
+        .set_lowest_x (above_onehot),
+        .set_any_x    (above_any)
+    );
+
+    yws_lowest_set #(
+        .N(NUM_WARPS)
+    ) u_lowest (
+        .set_request_x(turn_request_t2[k]),
+        .set_lowest_x (lowest_onehot),
+        .set_any_x    (turn_any_t2[k])
+    );
+
+    assign turn_onehot     = above_any ? above_onehot : lowest_onehot;
+    assign turn_warp_t2[k] = warp_index(turn_onehot);
+
+    always_comb begin
+      turn_set_t2[k] = '0;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        turn_set_t2[k] |= turn_onehot[w] ? wait_set_q[w] : '0;
+      end
+    end
+  end
+
+  // The next holder's set is the one its access rejected in this cycle, if any
+  always_comb begin
+    next_any_t2  = wait_clear_t2 ? turn_any_t2[1] : turn_any_t2[0];
+    next_warp_t2 = wait_clear_t2 ? turn_warp_t2[1] : turn_warp_t2[0];
+    if (wait_clear_t2) begin
+      next_set_t2 = turn_set_t2[1];
+    end else if (wait_reject_t2 && (lkp_tag_warp_t2 == turn_warp_t2[0])) begin
+      next_set_t2 = set_t2;
+    end else begin
+      next_set_t2 = turn_set_t2[0];
+    end
+  end
+
+  // ==========================================================================
   // Progress hold
   // ==========================================================================
 
+  // The last holder stays in hold_warp_q between holds. Its reset value makes
+  // the first search start at warp 0.
   logic hold_end_t2;
   logic hold_start_t2;
   logic hold_en_t2;
+  logic hold_set_en_t2;
 
   assign hold_end_t2 = hold_active_q &&
       ((decided_t2 && (lkp_tag_warp_t2 == hold_warp_q) && !resource_reject_t2) ||
        (hold_count_q == HOLD_W'(HOLD_LIMIT - 1)));
-  assign hold_start_t2 = !hold_active_q && resource_reject_t2;
-  assign hold_en_t2 = hold_active_q || resource_reject_t2;
+  assign hold_start_t2 = !hold_active_q && next_any_t2;
+  assign hold_en_t2 = hold_active_q || next_any_t2;
+  assign hold_set_en_t2 = hold_start_t2 ||
+      (hold_active_q && wait_reject_t2 && (lkp_tag_warp_t2 == hold_warp_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_active_q <= 1'b0;
-      hold_warp_q   <= '0;
+      hold_warp_q   <= warp_t'(NUM_WARPS - 1);
       hold_count_q  <= '0;
     end else if (hold_en_t2) begin
       hold_active_q <= hold_start_t2 || (hold_active_q && !hold_end_t2);
       hold_count_q  <= hold_start_t2 ? '0 : hold_count_q + 1'b1;
       if (hold_start_t2) begin
-        hold_warp_q <= lkp_tag_warp_t2;
+        hold_warp_q <= next_warp_t2;
       end
+    end
+  end
+
+  // Read only while a hold is active
+  always_ff @(posedge clk) begin
+    if (hold_set_en_t2) begin
+      hold_set_q <= hold_start_t2 ? next_set_t2 : set_t2;
     end
   end
 
