@@ -22,6 +22,8 @@ module yws_l1_prt_chk
     input logic       tag_prt_allocate_t2,
     input logic       tag_prt_merge_t2,
     input logic       tag_prt_close_t2,
+    input logic       prt_tag_entry_spare_t2,
+    input logic       prt_tag_waiter_spare_t2,
     input logic       prt_lkp_fill_ok_t2,
     input entry_t     lkp_prt_fill_id_t2,
     input logic       prt_co_replay_valid_c,
@@ -46,7 +48,9 @@ module yws_l1_prt_chk
     input waiter_t                                     offer_waiter_q,
     input logic                                        offer_last_q,
     input logic                                        replay_valid_t2,
-    input waiter_t                                     replay_waiter_t2
+    input waiter_t                                     replay_waiter_t2,
+    input logic         [      ENTRY_W:0]              entry_free_count_q,
+    input logic         [     WAITER_W:0]              waiter_free_count_q
 );
 
   localparam logic [STATE_W-1:0] STATE_FREE = 2'd0;
@@ -207,6 +211,33 @@ module yws_l1_prt_chk
   a_list_shape :
   assert property (@(posedge clk) disable iff (!rst_n) !list_broken_x)
   else $error("a waiter list does not run from its head to its tail");
+
+  // ==========================================================================
+  // Free counts
+  // ==========================================================================
+
+  int free_entries_x;
+  int free_waiters_x;
+
+  always_comb begin
+    free_entries_x = 0;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      if (entry_state_q[e] == STATE_FREE) free_entries_x++;
+    end
+    free_waiters_x = $countones(waiter_free_q);
+  end
+
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(entry_free_count_q) == free_entries_x &&
+      prt_tag_entry_spare_t2 == (free_entries_x >= 2))
+  else $error("free entry count %0d, table has %0d free", entry_free_count_q, free_entries_x);
+
+  a_waiter_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(waiter_free_count_q) == free_waiters_x &&
+      prt_tag_waiter_spare_t2 == (free_waiters_x >= 2))
+  else $error("free waiter count %0d, mask has %0d free", waiter_free_count_q, free_waiters_x);
 
   // ==========================================================================
   // Replay
