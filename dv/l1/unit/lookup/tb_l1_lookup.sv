@@ -484,10 +484,10 @@ module tb_l1_lookup;
     drain();
     send(stimulus::coalesced(OP_LD, 9, stimulus::make_line(5, 'h20), 4'b0001));
     drain();
-    expect_reject(REJECT_WAY);
-    expect_reject(REJECT_HELD, 2);
+    expect_reject(REJECT_WAY, 2);
     expect_seen(SEEN_HOLD_START);
     expect_seen(SEEN_HOLD_END);
+    expect_seen(SEEN_OTHER_ALLOC_IN_HOLD);
   endtask
 
   task automatic test_reject_entries();
@@ -500,8 +500,8 @@ module tb_l1_lookup;
     send(stimulus::coalesced(OP_LD, 21, stimulus::make_line(41, 'h41), 4'b0010));
     send(stimulus::coalesced(OP_LD_BYPASS, 22, stimulus::make_line(42, 'h41), 4'b0010));
     drain();
-    expect_reject(REJECT_ENTRY);
-    expect_reject(REJECT_HELD, 2);
+    expect_reject(REJECT_ENTRY, 2);
+    expect_reject(REJECT_HELD);
   endtask
 
   task automatic test_reject_waiters();
@@ -747,13 +747,136 @@ module tb_l1_lookup;
       send(stimulus::coalesced(OP_LD, k, stimulus::make_line(2, 'hf0 + k), 4'b0001));
     send(stimulus::coalesced(OP_LD, 30, stimulus::make_line(2, 'hf8), 4'b0001));
     for (int k = 0; k < 24; k++) begin
-      send(stimulus::coalesced(OP_LD, 31, stimulus::make_line(40, 'hf0 + k), 4'b0001));
+      send(stimulus::coalesced(OP_LD, 31, stimulus::make_line(2, 'h100 + k), 4'b0001));
       access_q.push_back(stimulus::plain_access(ACCESS_NONE, OP_LD, 31));
       wait_cycles(60);
     end
     drain();
     expect_seen(SEEN_HOLD_TIMEOUT);
     expect_reject(REJECT_HELD, 10);
+  endtask
+
+  // A hold keeps one entry, one waiter and one way of the holder's set, and
+  // other warps allocate from the rest
+  task automatic test_hold_keeps_one();
+    begin_test("hold_keeps_one");
+
+    // Entries: warp 32 is rejected with the table full, others then take
+    // every entry but the last
+    latency_min = 100;
+    latency_max = 100;
+    for (int k = 0; k < 40; k++)
+      send(stimulus::coalesced(OP_LD, k, stimulus::make_line(k, 'h500), 4'b0001));
+    settle();
+    wait_cycles(140);
+    for (int k = 0; k < 34; k++)
+      send(stimulus::coalesced(OP_LD, k < 32 ? k : k + 8, stimulus::make_line(k, 'h501), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 32, stimulus::make_line(32, 'h500), 4'b0001));
+    drain();
+    expect_reject(REJECT_ENTRY);
+    expect_seen(SEEN_OTHER_ALLOC_IN_HOLD, 31);
+    expect_seen(SEEN_HOLD_KEPT_ENTRY);
+    expect_seen(SEEN_HOLD_END);
+    expect_seen(SEEN_HOLD_PASS);
+
+    // Waiters: one line with four waiters returns early, fifteen with four
+    // each stay out
+    reset_unit();
+    latency_min = 200;
+    latency_max = 200;
+    for (int w = 0; w < 4; w++)
+      send(stimulus::coalesced(OP_LD, w, stimulus::make_line(50, 'h510), 4'b0001 << w));
+    settle();
+    latency_min = 3000;
+    latency_max = 3000;
+    for (int k = 0; k < 15; k++) begin
+      for (int w = 0; w < 4; w++)
+        send(stimulus::coalesced(OP_LD, w + 4, stimulus::make_line(k, 'h511), 4'b0001 << w));
+    end
+    send(stimulus::coalesced(OP_LD, 44, stimulus::make_line(0, 'h511), 4'b0001));
+    settle();
+    wait_cycles(200);
+    for (int w = 0; w < 4; w++)
+      send(stimulus::coalesced(OP_LD, w + 8, stimulus::make_line(w + 1, 'h511), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 44, stimulus::make_line(0, 'h511), 4'b0001));
+    drain();
+    expect_reject(REJECT_WAITER);
+    expect_seen(SEEN_HOLD_KEPT_WAITER);
+    expect_seen(SEEN_HOLD_END);
+
+    // Ways: one way of set 5 frees early, the holder's set keeps it from
+    // another warp's miss, and a miss in set 6 goes ahead
+    reset_unit();
+    latency_min = 60;
+    latency_max = 60;
+    send(stimulus::coalesced(OP_LD, 0, stimulus::make_line(5, 'h520), 4'b0001));
+    settle();
+    latency_min = 3000;
+    latency_max = 3000;
+    for (int k = 1; k < WAYS; k++)
+      send(stimulus::coalesced(OP_LD, k, stimulus::make_line(5, 'h520 + k), 4'b0001));
+    settle();
+    send(stimulus::coalesced(OP_LD, 9, stimulus::make_line(5, 'h530), 4'b0001));
+    settle();
+    wait_cycles(80);
+    send(stimulus::coalesced(OP_LD, 10, stimulus::make_line(5, 'h531), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 11, stimulus::make_line(6, 'h531), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 9, stimulus::make_line(5, 'h530), 4'b0001));
+    drain();
+    expect_reject(REJECT_WAY);
+    expect_seen(SEEN_HOLD_KEPT_WAY);
+    expect_seen(SEEN_OTHER_ALLOC_IN_HOLD);
+    expect_seen(SEEN_HOLD_END);
+  endtask
+
+  // Every waiting warp gets the hold in turn from the last holder, however
+  // late its reject came, and a fresh resource reject does not jump ahead
+  task automatic test_hold_rotation();
+    warp_t expected[$] = '{3, 5, 9, 40, 1, 3};
+    begin_test("hold_rotation");
+
+    // Set 7 reserved for longer than the whole test, every other entry for
+    // 200 cycles
+    latency_min = 20000;
+    latency_max = 20000;
+    for (int k = 0; k < WAYS; k++)
+      send(stimulus::coalesced(OP_LD, 20 + k, stimulus::make_line(7, 'h540 + k), 4'b0001));
+    settle();
+    latency_min = 200;
+    latency_max = 200;
+    for (int k = 0; k < PRT_ENTRIES - WAYS; k++)
+      send(stimulus::coalesced(OP_LD, 24 + k % 24, stimulus::make_line(8 + k, 'h541), 4'b0001));
+    settle();
+
+    // Warp 3 holds, and 9, 1 and 5 wait behind it with REJECT_HELD
+    send(stimulus::coalesced(OP_LD, 3, stimulus::make_line(40, 'h542), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 9, stimulus::make_line(41, 'h542), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 1, stimulus::make_line(42, 'h542), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 5, stimulus::make_line(43, 'h542), 4'b0001));
+    settle();
+    wait_cycles(260);
+
+    // Warp 3 completes, and warp 40 is rejected for a way right after. The
+    // hold goes to 5, then 9 and 40, then wraps to 1 and 3.
+    send(stimulus::coalesced(OP_LD, 3, stimulus::make_line(40, 'h542), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 40, stimulus::make_line(7, 'h550), 4'b0001));
+    send(stimulus::coalesced(OP_LD, 3, stimulus::make_line(7, 'h551), 4'b0001));
+    wait_cycles(5 * (HOLD_LIMIT + 2));
+    if (model.holders.size() < expected.size()) begin
+      fail($sformatf("%0d holds, wanted %0d", model.holders.size(), expected.size()));
+    end else begin
+      for (int k = 0; k < expected.size(); k++) begin
+        if (model.holders[k] != expected[k]) begin
+          fail($sformatf("hold %0d went to warp %0d, expected %0d", k, model.holders[k],
+                         expected[k]));
+        end
+      end
+    end
+    expect_seen(SEEN_HOLD_PASS, 5);
+    expect_seen(SEEN_HOLD_TIMEOUT, 4);
+    if (model.longest_wait > (NUM_WARPS - 1) * (HOLD_LIMIT + 2)) begin
+      fail($sformatf("a warp waited %0d cycles for the hold", model.longest_wait));
+    end
   endtask
 
   task automatic test_other_kinds();
@@ -842,6 +965,8 @@ module tb_l1_lookup;
     test_merge_during_replay();
     test_fill_errors();
     test_hold_limit();
+    test_hold_keeps_one();
+    test_hold_rotation();
     test_other_kinds();
     test_reset_mid();
     test_random("random_crowded", 2, 7, 6, RANDOM_ACCESSES);

@@ -58,8 +58,13 @@ package tb_l1_lookup_model;
     SEEN_REPLAY,
     SEEN_RETIRE,
     SEEN_HOLD_START,
+    SEEN_HOLD_PASS,
     SEEN_HOLD_TIMEOUT,
     SEEN_HOLD_END,
+    SEEN_HOLD_KEPT_ENTRY,
+    SEEN_HOLD_KEPT_WAITER,
+    SEEN_HOLD_KEPT_WAY,
+    SEEN_OTHER_ALLOC_IN_HOLD,
     SEEN_MERGE_WHILE_REPLAY,
     SEEN_SAME_SET_BACK_TO_BACK,
     SEEN_COUNT
@@ -223,10 +228,16 @@ package tb_l1_lookup_model;
     int                 offered      [  PRT_ENTRIES];
     int                 free_waiters;
 
-    // Progress hold
+    // Waiting warps and progress hold. hold_warp stays the last holder
+    // between holds.
+    bit                 warp_waiting [    NUM_WARPS];
+    set_t               warp_set     [    NUM_WARPS];
     bit                 hold_active;
     warp_t              hold_warp;
     int                 hold_count;
+    int                 wait_cycles  [    NUM_WARPS];
+    int                 longest_wait;
+    warp_t              holders      [            $];
 
     // Set of the last decided global access, for coverage
     int                 last_set;
@@ -257,9 +268,16 @@ package tb_l1_lookup_model;
         offered[e] = 0;
       end
       free_waiters = WAITERS;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        warp_waiting[w] = 1'b0;
+        warp_set[w]     = '0;
+        wait_cycles[w] = 0;
+      end
       hold_active  = 1'b0;
-      hold_warp    = '0;
+      hold_warp    = warp_t'(NUM_WARPS - 1);
       hold_count   = 0;
+      longest_wait = 0;
+      holders.delete();
       last_set     = -1;
     endfunction
 
@@ -289,6 +307,22 @@ package tb_l1_lookup_model;
         if (state[e] == STATE_FREE) return e;
       end
       return -1;
+    endfunction
+
+    function automatic int free_entries();
+      int count = 0;
+      for (int e = 0; e < PRT_ENTRIES; e++) begin
+        if (state[e] == STATE_FREE) count++;
+      end
+      return count;
+    endfunction
+
+    function automatic int open_ways(set_t set);
+      int count = 0;
+      for (int w = 0; w < WAYS; w++) begin
+        if (!reserved[set][w]) count++;
+      end
+      return count;
     endfunction
 
     function automatic bit complete(int e);
@@ -399,6 +433,27 @@ package tb_l1_lookup_model;
     endfunction
 
     // ========================================================================
+    // Progress hold
+    // ========================================================================
+
+    // First waiting warp after the last holder, wrapping around, leaving out
+    // a warp that stops waiting in this cycle
+    function automatic int next_holder(int leaving);
+      for (int k = 1; k <= NUM_WARPS; k++) begin
+        int w = (int'(hold_warp) + k) % NUM_WARPS;
+        if (warp_waiting[w] && w != leaving) return w;
+      end
+      return -1;
+    endfunction
+
+    // Held rejects of another warp where the resource was there but kept
+    function automatic void count_kept(bit held_entry, bit held_waiter, bit held_way, set_t set);
+      if (held_entry && free_entries() == 1) seen[SEEN_HOLD_KEPT_ENTRY]++;
+      if (held_waiter && free_waiters == 1) seen[SEEN_HOLD_KEPT_WAITER]++;
+      if (held_way && open_ways(set) == 1) seen[SEEN_HOLD_KEPT_WAY]++;
+    endfunction
+
+    // ========================================================================
     // T2
     // ========================================================================
 
@@ -419,6 +474,12 @@ package tb_l1_lookup_model;
       lane_mask_t    waiting;
       bit            is_global;
       bit            resource_reject;
+      bit            wait_reject;
+      bit            decided;
+      bit            other;
+      bit            held_entry;
+      bit            held_waiter;
+      bit            held_way;
       bit            held;
       bit            allocate;
       bit            merge;
@@ -433,9 +494,10 @@ package tb_l1_lookup_model;
 
       out             = '0;
       resource_reject = 1'b0;
+      wait_reject     = 1'b0;
+      decided         = access_valid && access.kind != ACCESS_REPLAY;
       is_global       = access_valid && access.kind == ACCESS_GLOBAL;
       fence           = access_valid && access.kind == ACCESS_FENCE;
-      held            = hold_active && access.warp != hold_warp;
       cause           = REJECT_ENTRY;
       use_way         = 1'b0;
       use_way_index   = 0;
@@ -500,6 +562,14 @@ package tb_l1_lookup_model;
         last_set   = int'(set);
         missing    = access.sectors & ~way_valid;
         miss_lanes = lanes_on(access.mask, access.bank, missing);
+
+        // Another warp leaves the holder one entry, one waiter and one way of
+        // the holder's recorded set. Held counts as a cause ahead of the others.
+        other       = hold_active && access.warp != hold_warp;
+        held_waiter = other && free_waiters < 2;
+        held_entry  = other && free_entries() < 2;
+        held_way    = other && way < 0 && set == warp_set[hold_warp] && open_ways(set) < 2;
+        held        = held_waiter || held_entry || held_way;
         served     = '0;
         rejected   = '0;
         waiting    = '0;
@@ -522,9 +592,10 @@ package tb_l1_lookup_model;
               if (complete(entry)) begin
                 rejected = miss_lanes;
                 cause    = REJECT_COMPLETE;
-              end else if (held) begin
+              end else if (held_waiter) begin
                 rejected = miss_lanes;
                 cause    = REJECT_HELD;
+                if (free_waiters == 1) seen[SEEN_HOLD_KEPT_WAITER]++;
               end else if (free_waiters == 0) begin
                 rejected = miss_lanes;
                 cause    = REJECT_WAITER;
@@ -538,6 +609,7 @@ package tb_l1_lookup_model;
               if (held) begin
                 rejected = miss_lanes;
                 cause    = REJECT_HELD;
+                count_kept(held_entry, held_waiter, held_way, set);
               end else if (way < 0 && victim(set) < 0) begin
                 rejected = miss_lanes;
                 cause    = REJECT_WAY;
@@ -563,6 +635,7 @@ package tb_l1_lookup_model;
             end else if (held) begin
               rejected = access.mask;
               cause    = REJECT_HELD;
+              count_kept(held_entry, held_waiter, held_way, set);
             end else if (way < 0 && victim(set) < 0) begin
               rejected = access.mask;
               cause    = REJECT_WAY;
@@ -610,6 +683,7 @@ package tb_l1_lookup_model;
           out.events.reject_cause = cause;
           reject_seen[cause]++;
           resource_reject = cause == REJECT_WAY || cause == REJECT_ENTRY || cause == REJECT_WAITER;
+          wait_reject = resource_reject || cause == REJECT_HELD;
         end
         out.wcmd.reject = rejected;
 
@@ -649,6 +723,7 @@ package tb_l1_lookup_model;
           int e = free_entry();
           int w = (way >= 0) ? way : victim(set);
           seen[SEEN_ALLOC]++;
+          if (other) seen[SEEN_OTHER_ALLOC_IN_HOLD]++;
           if (way >= 0) begin
             seen[SEEN_ALLOC_OWN_WAY]++;
           end else begin
@@ -730,11 +805,11 @@ package tb_l1_lookup_model;
         end
       end
 
-      // Progress hold, one step per cycle. Every access but a replay is
-      // decided, so any of them can end the hold.
+      // Progress hold, one step per cycle, from the waiting warps as the
+      // previous cycle left them. Every access but a replay is decided, so any
+      // of them can end the hold or a warp's wait.
       if (hold_active) begin
-        if (access_valid && access.kind != ACCESS_REPLAY && access.warp == hold_warp &&
-            !resource_reject) begin
+        if (decided && access.warp == hold_warp && !resource_reject) begin
           hold_active = 1'b0;
           seen[SEEN_HOLD_END]++;
         end else if (hold_count == HOLD_LIMIT - 1) begin
@@ -743,11 +818,30 @@ package tb_l1_lookup_model;
         end else begin
           hold_count++;
         end
-      end else if (resource_reject) begin
-        hold_active = 1'b1;
-        hold_warp   = access.warp;
-        hold_count  = 0;
-        seen[SEEN_HOLD_START]++;
+      end else begin
+        int next = next_holder(decided && !wait_reject ? int'(access.warp) : -1);
+        if (next >= 0) begin
+          if (warp_t'(next) != hold_warp) seen[SEEN_HOLD_PASS]++;
+          hold_active = 1'b1;
+          hold_warp   = warp_t'(next);
+          hold_count  = 0;
+          holders.push_back(hold_warp);
+          seen[SEEN_HOLD_START]++;
+        end
+      end
+
+      if (decided && int'(access.warp) < NUM_WARPS) begin
+        warp_waiting[access.warp] = wait_reject;
+        if (wait_reject) warp_set[access.warp] = set;
+      end
+
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (warp_waiting[w] && !(hold_active && int'(hold_warp) == w)) begin
+          wait_cycles[w]++;
+          if (wait_cycles[w] > longest_wait) longest_wait = wait_cycles[w];
+        end else begin
+          wait_cycles[w] = 0;
+        end
       end
 
       return out;
