@@ -93,6 +93,32 @@ the test or run that covers it. Test names are top-level tests of
        model of the testbench takes a read's data when the read arrives.
      - ``store_pending_fill`` (LD X miss, then ST X from one warp, with the
        fill delayed past the write)
+   * - L1-DR-7
+     - 48 warps stream load misses to distinct lines behind a 100-cycle
+       memory. The PRT fills, warp 3 is rejected and a hold for warp 3
+       starts. Entries free over the next cycles, yet every miss of another
+       warp is rejected (``REJECT_HELD``) until warp 3 resends, for up to
+       ``HOLD_LIMIT`` cycles.
+     - High
+     - A hold keeps only one entry, one waiter and one way of the holder's
+       recorded set, which is all its access lacks. Other warps allocate from
+       the rest and are rejected (``REJECT_HELD``) only for the last free one.
+     - ``progress_flood``, ``progress_rotation``, tag unit checker (last
+       entry, waiter and way kept for the holder), unit test ``lookup``
+   * - L1-DR-8
+     - A warp rejected with ``REJECT_HELD`` takes the next hold only if its
+       retry is the first access rejected for a resource after the hold ends,
+       so under a steady flood one warp can be passed over without limit. An
+       LDST instruction whose lanes are rejected keeps its collector unit
+       until accepted, so the starved warp stops its whole CTA at the next
+       barrier.
+     - High
+     - Every waiting warp is recorded, and the hold passes to the first
+       waiting warp after the last holder in warp order. Every waiting warp
+       holds within ``(NUM_WARPS - 1) x (HOLD_LIMIT + 2)`` cycles of its first
+       reject.
+     - ``progress_flood``, ``progress_rotation``, tag unit checker (turn
+       order, start within two cycles, wait bound), unit test ``lookup``
 
 3. Findings of the Protocol Models
 ==================================

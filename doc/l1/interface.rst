@@ -534,10 +534,13 @@ and both are correct.
        rejected (``REJECT_WAY``) until a reservation ends.
    * - Two misses for the last free entry or waiter
      - The first in decision order allocates, and the second is rejected
-       (``REJECT_ENTRY`` or ``REJECT_WAITER``) and may start a hold.
+       (``REJECT_ENTRY`` or ``REJECT_WAITER``) and its warp waits for a hold
+       (section 6.2).
    * - Any allocating access of a warp while another warp holds
-     - Lanes that need an entry or a waiter are rejected (``REJECT_HELD``).
-       Hits, stores and shared accesses go ahead.
+     - Decided normally, except that lanes that would take the last free
+       entry or waiter, and a tag miss that would take the last unreserved
+       way of the holder's recorded set, are rejected (``REJECT_HELD``,
+       section 6.2). Hits, stores and shared accesses go ahead.
    * - Victim line and a hit decided before the miss that takes it
      - The hit reads the old line before the fill can reach the row.
    * - Fill and an access decided in the same cycle on one line
@@ -598,24 +601,66 @@ Index Name                  Cause
 -----------------
 
 A resource that frees while many warps retry must not be taken each time by
-another warp. When an access of warp ``w`` has lanes rejected for
-``REJECT_WAY``, ``REJECT_ENTRY`` or ``REJECT_WAITER`` and no hold is active, a
-hold for ``w`` starts. While it is active, every access of another warp that
-would allocate an entry or a waiter has those lanes rejected with
-``REJECT_HELD``, and the other lanes of the access are decided normally. The
-hold ends when an access of ``w`` is decided with no lane rejected for
-``REJECT_WAY``, ``REJECT_ENTRY`` or ``REJECT_WAITER``, or ``HOLD_LIMIT``
-cycles after it started.
+another warp, so the block keeps one of each resource for one waiting warp at
+a time and passes this hold from warp to warp in a fixed order. In this
+section a resource reject is a lane rejected for ``REJECT_ENTRY``,
+``REJECT_WAITER`` or ``REJECT_WAY``.
+
+A warp starts waiting when one of its accesses is decided with lanes rejected
+for a resource or for ``REJECT_HELD``. It stops waiting when one of its
+accesses is decided with no lane rejected for any of these four causes. The
+set of the warp's last access rejected for one of them is recorded for the
+warp.
+
+At most one warp holds. When no hold is active and at least one warp waits,
+the hold passes to the first waiting warp after the last holder, in increasing
+warp number and wrapping around from warp 47 to warp 0. After reset the search
+starts at warp 0. A hold starts at most two cycles after the previous one ends
+or after the first warp starts waiting.
+
+While warp ``h`` holds, exactly one PRT entry, one waiter and one way of
+``h``'s recorded set are kept for ``h`` as soon as each is free. An access of
+another warp is decided as section 4.2 states, except that the lanes listed
+below are rejected with ``REJECT_HELD``, which is checked before the other
+resource causes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Lanes of another warp's access
+     - Rejected with ``REJECT_HELD`` when
+   * - Lanes that would allocate an entry
+     - Fewer than two entries are free
+   * - Lanes that need a waiter, to allocate or to merge
+     - Fewer than two waiters are free
+   * - Lanes of a tag miss in ``h``'s recorded set
+     - Fewer than two ways of that set are unreserved
+
+The accesses of ``h`` are decided normally and may take the last free
+resource. When ``h`` is rejected again, its recorded set, and with it the set
+of the kept way, follows its latest rejected access.
+
+The hold ends when an access of ``h`` is decided with no resource reject, and
+``h`` then stops waiting. Otherwise the hold ends ``HOLD_LIMIT`` cycles after
+it started, and ``h`` keeps waiting and takes its next turn after every other
+waiting warp.
 
 6.3 Progress bound
 ------------------
 
-The bound holds when the memory request port is always ready, the fill of
-every read is ready to be offered at most ``L`` cycles after the read's
-handshake and is offered from then on, and the accept and writeback ports are
-always ready. While ``w`` holds, no other warp allocates, so every entry that
-existed when the hold started retires within ``B`` cycles of its start. The
-terms of ``B`` are listed below.
+The turn order bounds the wait for a hold whatever the traffic. Before a
+waiting warp holds, every other warp holds at most once, for at most
+``HOLD_LIMIT`` cycles, and each hold starts at most two cycles after the one
+before it. The hold therefore reaches every waiting warp within
+``(NUM_WARPS - 1) x (HOLD_LIMIT + 2)`` cycles of its first reject.
+
+The time a holder needs is bounded when the memory request port is always
+ready, the fill of every read is ready to be offered at most ``L`` cycles
+after the read's handshake and is offered from then on, and the accept and
+writeback ports are always ready. Under these conditions the entry, waiter and
+way kept for a holder are all free within ``B`` cycles of the hold's start.
+The terms of ``B`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -635,18 +680,27 @@ terms of ``B`` are listed below.
    * - Total ``B``
      - ``L + 776``
 
-The first access of ``w`` decided at least ``B`` cycles after the hold started
-and before the hold expires has no lane rejected, because every entry, waiter
-and way is then free and no other warp can take them. ``B`` stays below
-``HOLD_LIMIT`` for read latencies up to 248 cycles. With the fixed latency of
-100 cycles used by the tests, ``B`` is 876 cycles, and a warp that holds and
-retries at least every 148 cycles completes within ``HOLD_LIMIT`` cycles of
-its first reject.
+A holder that resends its rejected lanes within ``R`` cycles of each reject's
+accept response completes within ``B + R`` cycles of the hold's start plus the
+pipeline depth. ``B`` stays below ``HOLD_LIMIT`` for read latencies up to 248
+cycles, and with the fixed latency of 100 cycles used by the tests ``B`` is
+876 cycles.
 
-The hold passes to one warp at a time, in decision order. A warp that is
-rejected with ``REJECT_HELD`` takes the next hold only if its retry is the
-first access rejected for a resource after the current hold ends, so the bound
-above applies to the warp that holds and not to every waiting warp.
+Each access of the holder that is decided without a resource reject ends the
+hold, so a holder completes one line per hold. The bounds for one warp that
+resends as above are listed below, each counted from the warp's first reject
+until its lanes are accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Bound
+   * - Rejected lanes in one line
+     - ``NUM_WARPS x (HOLD_LIMIT + 2)`` cycles, 49,248 at 48 warps
+   * - Rejected lanes spanning ``k`` lines
+     - ``k`` times the bound for one line
 
 7. Timing and Flow Control
 ==========================

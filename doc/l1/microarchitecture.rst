@@ -171,8 +171,9 @@ Entry allocated                      a matching entry for its line, open or clos
 Entry closed                         by a store to its line, or by a FENCE for every entry
 Sectors requested and arrived        the entry's sectors, so completion is exact
 Entry retired                        no entry for its line
-Free entry and free waiter           the allocations and releases of the cycle
-Hold                                 the warp holding and the start of its count
+Free entries, waiters and counts     the allocations and releases of the cycle
+Waiting bits and recorded sets       the bit and set written by the decided access
+Hold                                 the warp holding, its recorded set and the start of its count
 ==================================== ==========================================================
 
 The tag unit's checker compares the registered view with the flops in every
@@ -192,10 +193,27 @@ the entry and clears the way's reserved bit.
 5.4 Progress hold
 -----------------
 
-The hold is one warp number, an active bit and a count of the cycles since it
-started, limited to ``HOLD_LIMIT``. It starts and ends at T2 as the
-specification states, and an allocating access of any other warp is rejected
-with ``REJECT_HELD`` while it is active.
+The tag unit keeps a waiting bit and a recorded set for each of the 48 warps,
+written at T2 by every decided access of that warp. The hold is an active bit,
+the holder's warp number and recorded set, and a count of the cycles since it
+started, limited to ``HOLD_LIMIT``. Between holds the warp number keeps the
+last holder, and its reset value of 47 makes the first search start at warp 0.
+
+The next holder is found with ``yws_lowest_set`` among the waiting warps above
+the last holder, else among all waiting warps. Two such searches run from the
+flops, one over every waiting warp and one without the warp decided at T2. The
+decision only selects between them, taking the second when the decided warp
+stops waiting in that cycle, so no search lies behind the decision. The hold
+starts in the cycle after the search, which is why it can start two cycles
+after a warp's first reject.
+
+An access of another warp is checked against what the hold keeps, as the
+Yucay-WS L1 Interface Specification states (section 6.2). To keep these checks off the T2 decision's
+critical path, every term they use comes from a flop. The PRT keeps counts of
+its free entries and free waiters beside its free masks, moved by the
+allocations, merges, replays and retirements of T2, so that two free is a
+compare of the count. The holder's recorded set has a flop of its own, and the
+unreserved ways of the access's set come from the view registered at T1.
 
 6. Data Array
 =============

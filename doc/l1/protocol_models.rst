@@ -289,6 +289,9 @@ A fill paired with an access       Every fill goes alone (decision 8)
 Partial forwarding                 T2 always sees the previous T2 write. No run
                                    without forwarding was made
 Shared memory, errors, reset       Outside the tag and PRT protocol
+Progress hold                      The model has no hold and no
+                                   ``REJECT_HELD``, and the tag unit checker
+                                   covers the hold instead
 Runs longer than four accesses     Cut for run time
 ================================== ==============================================
 
