@@ -213,6 +213,7 @@ module yws_l1_tag_chk
   set_t  [NUM_WARPS-1:0]                   recorded_q;
   logic                                    active_before_q;
   warp_t                                   last_holder_q;
+  int                                      hold_age_q;
   logic  [NUM_WARPS-1:0][WAIT_COUNT_W-1:0] wait_count_q;
 
   assign decided_x = lkp_tag_valid_t2 && (lkp_tag_kind_t2 != ACCESS_REPLAY);
@@ -228,10 +229,12 @@ module yws_l1_tag_chk
       recorded_q       <= '0;
       active_before_q  <= 1'b0;
       last_holder_q    <= warp_t'(NUM_WARPS - 1);
+      hold_age_q       <= 0;
       wait_count_q     <= '0;
     end else begin
       waiting_before_q <= waiting_q;
       active_before_q  <= hold_active_q;
+      hold_age_q       <= hold_active_q ? hold_age_q + 1 : 0;
       if (hold_active_q) begin
         last_holder_q <= hold_warp_q;
       end
@@ -332,6 +335,11 @@ module yws_l1_tag_chk
       hold_warp_q
   ))
   else $error("hold dropped or moved before its end");
+
+  a_hold_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_active_q |-> hold_age_q < HOLD_LIMIT && int'(hold_count_q) == hold_age_q)
+  else $error("hold %0d cycles old, count %0d", hold_age_q, hold_count_q);
 
   a_hold_set :
   assert property (@(posedge clk) disable iff (!rst_n)
