@@ -38,6 +38,7 @@ module yws_l1_requester_bfm
   bit         awaiting       [NUM_WARPS];
   bit         resend_valid   [NUM_WARPS];
   item_t      resend_item    [NUM_WARPS];
+  longint     resend_cycle   [NUM_WARPS];
   bit         window_block   [NUM_WARPS];
 
   // Accepted load lanes not yet written back
@@ -123,8 +124,8 @@ module yws_l1_requester_bfm
   function automatic void show();
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
       if (warp_idle(warp)) continue;
-      $display("  warp %0d: queued %0d awaiting %0b resend %0b", warp, queue[warp].size(),
-               awaiting[warp], resend_valid[warp]);
+      $display("  warp %0d: queued %0d awaiting %0b resend %0b delay %0d", warp,
+               queue[warp].size(), awaiting[warp], resend_valid[warp], resend_delay[warp]);
       for (int tag = 0; tag < TAGS; tag++) begin
         if (tag_busy[warp][tag]) begin
           $display("    tag %0d lanes %h outstanding", tag, load_lanes[warp][tag]);
@@ -160,6 +161,7 @@ module yws_l1_requester_bfm
     for (int warp = 0; warp < NUM_WARPS; warp++) begin
       awaiting[warp]     = 0;
       resend_valid[warp] = 0;
+      resend_cycle[warp] = 0;
       busy_tags[warp]    = 0;
       for (int tag = 0; tag < TAGS; tag++) begin
         load_lanes[warp][tag] = '0;
@@ -266,6 +268,7 @@ module yws_l1_requester_bfm
       resend_item[warp]      = item;
       resend_item[warp].req.mask = accept.reject;
       resend_item[warp].resend = 1;
+      resend_cycle[warp]     = cycle;
     end
     release_tag(warp, tag);
 
@@ -411,6 +414,7 @@ module yws_l1_requester_bfm
   function automatic bit candidate(int warp, output item_t item);
     if (awaiting[warp] || window_block[warp]) return 0;
     if (resend_valid[warp]) begin
+      if (cycle < resend_cycle[warp] + longint'(resend_delay[warp])) return 0;
       item = resend_item[warp];
       return 1;
     end

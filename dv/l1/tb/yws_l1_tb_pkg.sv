@@ -66,6 +66,10 @@ package yws_l1_tb_pkg;
   int accept_ready_percent = 100;
   int issue_random_order = 0;
 
+  // Cycles a warp waits after an accept with rejected lanes before it sends
+  // them again, read each cycle so that a test can release a warp early
+  int resend_delay[NUM_WARPS] = '{default: 0};
+
   // Stretches of ready held low, started with a chance per thousand cycles
   int wb_stall_permille = 0;
   int wb_stall_min = 100;

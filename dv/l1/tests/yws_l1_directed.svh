@@ -630,8 +630,155 @@
   // Progress under a flood
   // ==========================================================================
 
+  localparam longint WAIT_BOUND = longint'(NUM_WARPS) * (longint'(HOLD_LIMIT) + 2);
+
+  // A wait of one warp runs from an accept with lanes rejected to the next
+  // accept of that warp with none, as indices of the accept log
+  typedef struct {
+    int     warp;
+    int     lines;
+    int     first;
+    int     last;
+    longint start;
+    longint finish;
+  } wait_record_t;
+
+  wait_record_t progress_waits[$];
+
+  function automatic line_t line_number(addr_t address);
+    return address[ADDR_W-1:OFFSET_W];
+  endfunction
+
+  function automatic int rejected_lines(accept_record_t record);
+    bit lines[line_t];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (record.accept.reject[lane]) lines[line_number(lane_address(record.req, lane))] = 1;
+    end
+    return lines.num();
+  endfunction
+
+  // Requests are decided and answered in the order they are sent, so the log
+  // order is the decision order
+  function automatic void collect_waits(int from, int to);
+    int           open[NUM_WARPS];
+    int           warp;
+    wait_record_t record;
+    progress_waits.delete();
+    foreach (open[index]) open[index] = -1;
+    for (int index = from; index < to; index++) begin
+      warp = int'(accept_log[index].req.warp);
+      if (accept_log[index].accept.reject != '0 && open[warp] < 0) begin
+        record.warp   = warp;
+        record.lines  = rejected_lines(accept_log[index]);
+        record.first  = index;
+        record.last   = -1;
+        record.start  = accept_log[index].cycle;
+        record.finish = -1;
+        open[warp]    = progress_waits.size();
+        progress_waits.push_back(record);
+      end else if (accept_log[index].accept.reject == '0 && open[warp] >= 0) begin
+        progress_waits[open[warp]].last   = index;
+        progress_waits[open[warp]].finish = accept_log[index].cycle;
+        open[warp]                        = -1;
+      end
+    end
+  endfunction
+
+  // Every wait ends within the bound for the lines its first reject names
+  task automatic check_wait_bounds(string what);
+    longint length;
+    longint worst;
+    int     worst_index;
+    worst       = -1;
+    worst_index = -1;
+    foreach (progress_waits[index]) begin
+      if (progress_waits[index].last < 0) begin
+        error($sformatf("%s: warp %0d rejected at %0d and never accepted", what,
+                        progress_waits[index].warp, progress_waits[index].start));
+        continue;
+      end
+      length = progress_waits[index].finish - progress_waits[index].start;
+      if (length > longint'(progress_waits[index].lines) * WAIT_BOUND) begin
+        error($sformatf("%s: warp %0d waited %0d cycles from %0d for %0d lines, bound %0d", what,
+                        progress_waits[index].warp, length, progress_waits[index].start,
+                        progress_waits[index].lines,
+                        longint'(progress_waits[index].lines) * WAIT_BOUND));
+      end
+      if (length > worst) begin
+        worst       = length;
+        worst_index = index;
+      end
+    end
+    if (worst_index < 0) begin
+      error($sformatf("%s: no warp was rejected", what));
+      return;
+    end
+    $display("[%0d] %s: %0d waits, longest warp %0d with %0d cycles for %0d lines, bound %0d",
+             cycle, what, progress_waits.size(), progress_waits[worst_index].warp, worst,
+             progress_waits[worst_index].lines,
+             longint'(progress_waits[worst_index].lines) * WAIT_BOUND);
+  endtask
+
+  // When only the holder can be accepted, consecutive ends of waits follow
+  // the warp order. A warp between the two that waited from the first end to
+  // the second was passed over.
+  task automatic check_rotation(string what, int to, int watched);
+    localparam int SHOWN = 4;
+    int           ending[int];
+    int           previous;
+    int           current;
+    int           step;
+    int           distance;
+    int           handovers;
+    int           wrong;
+    int           watched_skips;
+    string        passed;
+    wait_record_t earlier;
+    wait_record_t later;
+    foreach (progress_waits[index]) begin
+      if (progress_waits[index].last >= 0 && progress_waits[index].last < to) begin
+        ending[progress_waits[index].last] = index;
+      end
+    end
+    previous      = -1;
+    handovers     = 0;
+    wrong         = 0;
+    watched_skips = 0;
+    foreach (ending[last]) begin
+      current = ending[last];
+      if (previous >= 0) begin
+        earlier = progress_waits[previous];
+        later   = progress_waits[current];
+        step    = (later.warp - earlier.warp + NUM_WARPS) % NUM_WARPS;
+        if (step == 0) step = NUM_WARPS;
+        passed = "";
+        foreach (progress_waits[index]) begin
+          distance = (progress_waits[index].warp - earlier.warp + NUM_WARPS) % NUM_WARPS;
+          if (distance == 0 || distance >= step) continue;
+          if (progress_waits[index].first < earlier.last &&
+              (progress_waits[index].last < 0 || progress_waits[index].last > later.last)) begin
+            passed = {passed, $sformatf(" %0d", progress_waits[index].warp)};
+            if (progress_waits[index].warp == watched) watched_skips++;
+          end
+        end
+        if (passed != "") begin
+          wrong++;
+          if (wrong <= SHOWN) begin
+            error($sformatf("%s: warp %0d accepted at %0d, then %0d at %0d, past waiting warps%s",
+                            what, earlier.warp, earlier.finish, later.warp, later.finish, passed));
+          end
+        end
+        handovers++;
+      end
+      previous = current;
+    end
+    $display("[%0d] %s: %0d hand-overs, %0d out of warp order, %0d past warp %0d", cycle, what,
+             handovers, wrong, watched_skips, watched);
+    if (wrong > SHOWN) error($sformatf("%s: %0d hand-overs out of warp order", what, wrong));
+  endtask
+
   // A warp rejected for a resource holds it, and must get in before the
-  // hold runs out
+  // hold runs out. Every other rejected warp gets in within the bound.
   task automatic test_progress_flood();
     localparam int WATCHED = NUM_WARPS - 1;
     localparam int FLOODERS = 40;
@@ -673,6 +820,11 @@
                       done - first_reject, HOLD_LIMIT));
     end
     wait_idle(DRAIN * 4);
+    collect_waits(0, accept_log.size());
+    check_wait_bounds("flood");
+
+    // While a warp holds, the flooders that meet its kept entry as the last
+    // free one are refused with REJECT_HELD
     check_rejects(REJECT_ENTRY, 1, (1 << REJECT_HELD) | (1 << REJECT_WAY) | (1 << REJECT_WAITER));
     check_reg_range("REJECTS[HELD]", reject_addr(REJECT_HELD), 1, 64'hFFFF_FFFF);
 
@@ -692,6 +844,198 @@
       end
     end
     wait_idle(DRAIN * 8);
+  endtask
+
+  // Flooders resend at once and one warp resends late. Every other entry is
+  // held by a load whose fills are held back, so one entry goes from holder
+  // to holder and only the holder can be accepted.
+  task automatic test_progress_rotation();
+    localparam int LATE = 11;
+    localparam int FLOODERS = 24;
+    localparam int FILLER = NUM_WARPS - 1;
+    localparam int LATE_REQUESTS = 3;
+    localparam int LATE_DELAY = 120;
+    l1_req_t req;
+    int      tag_of[NUM_WARPS];
+    int      lines_sent;
+    int      from;
+    int      to;
+    int      late_waits;
+    longint  deadline;
+    knobs_directed();
+    resend_delay[LATE] = LATE_DELAY;
+
+    // Every entry taken, one line per set
+    req = new_request(FILLER, 0, OPCODE_LD, '1);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req.addr[lane] = line_base(lane, 80);
+      fill_hold_line[line_number(req.addr[lane])] = '1;
+    end
+    issue(req);
+    wait_accepted(DRAIN);
+    if (accept_log[accept_log.size()-1].accept.reject != '0) error("set-up: filler load rejected");
+    clear_counters();
+    from = accept_log.size();
+
+    // Every flooder and the late warp rejected, then one entry freed
+    lines_sent = 0;
+    foreach (tag_of[warp]) tag_of[warp] = 0;
+    for (int warp = 0; warp < FLOODERS; warp++) begin
+      if (warp == LATE) continue;
+      issue(strided(warp, tag_of[warp], OPCODE_LD,
+                    line_base(32 + lines_sent % 32, 81 + lines_sent / 32), 4, '1));
+      tag_of[warp] = (tag_of[warp] + 1) % TAGS;
+      lines_sent++;
+    end
+    for (int request = 0; request < LATE_REQUESTS; request++) begin
+      issue(strided(LATE, request, OPCODE_LD, line_base(32 + request, 79), 4, '1));
+    end
+    wait_for("first reject", DRAIN, count_rejected_accepts, 1);
+    fill_hold_line.delete(line_number(line_base(0, 80)));
+
+    // Each flooder keeps one request queued until the late warp is done
+    deadline = cycle + longint'(LATE_REQUESTS) * WAIT_BOUND;
+    while (submitted.size() != 0 || u_requester.queued(LATE) != 0 ||
+           u_requester.warp_busy(LATE)) begin
+      if (cycle > deadline) begin
+        error($sformatf("late warp not accepted after %0d cycles of flood",
+                        longint'(LATE_REQUESTS) * WAIT_BOUND));
+        break;
+      end
+      for (int warp = 0; warp < FLOODERS; warp++) begin
+        if (warp == LATE || u_requester.queued(warp) != 0) continue;
+        issue(strided(warp, tag_of[warp], OPCODE_LD,
+                      line_base(32 + lines_sent % 32, 81 + lines_sent / 32), 4, '1));
+        tag_of[warp] = (tag_of[warp] + 1) % TAGS;
+        lines_sent++;
+      end
+      @(posedge clk);
+    end
+    wait_accepted(DRAIN);
+    to = accept_log.size();
+    fill_hold_line.delete();
+    wait_idle(DRAIN);
+
+    collect_waits(from, accept_log.size());
+    late_waits = 0;
+    foreach (progress_waits[index]) begin
+      if (progress_waits[index].warp == LATE) late_waits++;
+    end
+    if (late_waits == 0) error("set-up: late warp never rejected");
+    $display("[%0d] %0d flood lines, late warp rejected in %0d of %0d requests", cycle,
+             lines_sent, late_waits, LATE_REQUESTS);
+    check_wait_bounds("rotation");
+    check_rotation("rotation", to, LATE);
+    check_rejects(REJECT_ENTRY, 1, (1 << REJECT_HELD) | (1 << REJECT_WAY) | (1 << REJECT_WAITER));
+  endtask
+
+  // Next accept of a warp and tag after a log index
+  task automatic wait_next_accept(int warp, int tag, int after, int max_cycles, output int index);
+    int waited;
+    waited = 0;
+    index  = find_accept(warp, tag, after + 1);
+    while (index < 0) begin
+      if (waited++ >= max_cycles) begin
+        hang($sformatf("no second accept for warp %0d tag %0d after %0d cycles", warp, tag,
+                       max_cycles));
+      end
+      @(posedge clk);
+      index = find_accept(warp, tag, after + 1);
+    end
+  endtask
+
+  // The holder does not resend for a while. Other warps still allocate and
+  // merge while two entries and two waiters are free, and only the last
+  // free entry is kept for the holder.
+  task automatic test_progress_others_allocate();
+    localparam int FILLER = 0;
+    localparam int HOLDER = 5;
+    localparam int OTHER = 9;
+    localparam int MERGER = 10;
+    localparam int PROBE = 11;
+    localparam int FREED = 8;
+    localparam int PROBE_LINES = 7;
+    localparam int SLOW = 1_000_000;
+    l1_req_t        req;
+    accept_record_t record;
+    longint         hold_start;
+    int             holder_first;
+    int             holder_next;
+    knobs_directed();
+    resend_delay[HOLDER] = SLOW;
+    resend_delay[PROBE]  = SLOW;
+
+    // Every entry taken, one line per set
+    req = new_request(FILLER, 0, OPCODE_LD, '1);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req.addr[lane] = line_base(lane, 90);
+      fill_hold_line[line_number(req.addr[lane])] = '1;
+    end
+    issue(req);
+    wait_accepted(DRAIN);
+    clear_counters();
+    clear_counts();
+
+    // The holder is rejected for an entry and does not resend
+    issue(strided(HOLDER, 0, OPCODE_LD, line_base(40, 91), 4, '1));
+    expect_reject("holder", HOLDER, 0, '1);
+    holder_first = find_accept(HOLDER, 0, 0);
+    hold_start   = accept_log[holder_first].cycle;
+
+    // Eight entries retire with their waiters
+    for (int set = 0; set < FREED; set++) fill_hold_line.delete(line_number(line_base(set, 90)));
+    wait_for("lanes of the freed lines", DRAIN, count_wb_lanes, longint'(FREED));
+
+    // A miss in the holder's set and a merge on an open entry
+    fill_hold_line[line_number(line_base(40, 92))] = '1;
+    issue(strided(OTHER, 0, OPCODE_LD, line_base(40, 92), 4, '1));
+    issue(strided(MERGER, 0, OPCODE_LD, line_base(20, 90) + 4, 4, lane_range(0, 6)));
+    wait_accept(OTHER, 0, DRAIN, record);
+    if (record.accept.reject != '0) begin
+      error($sformatf("miss of warp %0d with %0d entries free rejected %h while warp %0d holds",
+                      OTHER, FREED, record.accept.reject, HOLDER));
+    end
+    wait_accept(MERGER, 0, DRAIN, record);
+    if (record.accept.reject != '0) begin
+      error($sformatf("merge of warp %0d rejected %h while warp %0d holds", MERGER,
+                      record.accept.reject, HOLDER));
+    end
+
+    // Seven entries free, so six lines allocate and one meets the kept entry
+    req = new_request(PROBE, 0, OPCODE_LD, lane_range(0, PROBE_LINES - 1));
+    for (int lane = 0; lane < PROBE_LINES; lane++) begin
+      req.addr[lane] = line_base(41 + lane, 92);
+      fill_hold_line[line_number(req.addr[lane])] = '1;
+    end
+    issue(req);
+    wait_accept(PROBE, 0, DRAIN, record);
+    if (popcount(record.accept.reject) != 1) begin
+      error($sformatf("%0d lines with %0d entries free and one kept: reject %h, expected one lane",
+                      PROBE_LINES, FREED - 1, record.accept.reject));
+    end
+    if (record.cycle - hold_start >= longint'(HOLD_LIMIT)) error("set-up: hold ran out too early");
+
+    check_reg("REJECTS[ENTRY]", reject_addr(REJECT_ENTRY), 1);
+    check_reg("REJECTS[HELD]", reject_addr(REJECT_HELD), 1);
+    check_rejects(REJECT_ENTRY, 1, (1 << REJECT_HELD));
+    check_reg("MERGES", ADDR_MERGES, 1);
+
+    // The holder takes its kept entry
+    resend_delay[HOLDER] = 0;
+    wait_next_accept(HOLDER, 0, holder_first, DRAIN, holder_next);
+    if (accept_log[holder_next].accept.reject != '0) begin
+      error($sformatf("holder resend rejected %h with its entry kept",
+                      accept_log[holder_next].accept.reject));
+    end
+    if (accept_log[holder_next].cycle - hold_start >= longint'(HOLD_LIMIT)) begin
+      error("set-up: holder resent after the hold ran out");
+    end
+    check_reg("REJECTS[ENTRY] after the holder", reject_addr(REJECT_ENTRY), 1);
+    check_reg("REJECTS[HELD] after the holder", reject_addr(REJECT_HELD), 1);
+
+    resend_delay[PROBE] = 0;
+    fill_hold_line.delete();
+    wait_idle(DRAIN);
   endtask
 
   // ==========================================================================
@@ -1595,6 +1939,8 @@
       "reject_closed": test_reject_closed();
       "reject_complete": test_reject_complete();
       "progress_flood": test_progress_flood();
+      "progress_rotation": test_progress_rotation();
+      "progress_others_allocate": test_progress_others_allocate();
       "store_pending_fill": test_store_pending_fill();
       "store_pending_replay": test_store_pending_replay();
       "fence_writes": test_fence_writes();
