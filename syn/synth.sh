@@ -163,11 +163,21 @@ puts "== repaired hold BC"
 report_checks -path_delay min -corner BC -format summary -group_path_count 5
 puts "== repaired worst setup path WC"
 report_checks -path_delay max -corner WC -fields {fanout}
+
+# With the ideal clock a flop that drives a macro data pin directly can miss
+# the macro's hold time by a few picoseconds. Layout repairs hold after clock
+# tree synthesis, and the same repair is run here on the unplaced netlist.
+repair_timing -hold
+puts "== hold-repaired hold BC"
+report_checks -path_delay min -corner BC -format summary -group_path_count 5
+puts "== hold-repaired setup WC"
+report_checks -path_delay max -corner WC -format summary -group_path_count 5
+report_tns -max
 EOF
 
 openroad -no_init -exit "$repair_tcl" > "$repair_log" 2>&1 || fail "openroad failed, see $repair_log"
 for section in "== repaired setup WC" "== repaired hold BC" "== repaired worst setup path WC" \
-               "tns max" "slack ("; do
+               "== hold-repaired hold BC" "== hold-repaired setup WC" "tns max" "slack ("; do
   grep -qF "$section" "$repair_log" || fail "no '$section' in $repair_log"
 done
 grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
