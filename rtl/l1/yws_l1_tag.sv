@@ -234,7 +234,7 @@ module yws_l1_tag
   // Another warp must leave the holder one entry, one waiter and one way of
   // its recorded set
   assign hold_other_t2 = hold_active_q && (lkp_tag_warp_t2 != hold_warp_q);
-  assign held_way_t2 = hold_other_t2 && !tag_hit_t2 && (set_t2 == hold_set_q) && !two_open_t2;
+  assign held_way_t2 = hold_other_t2 && (set_t2 == hold_set_q) && !two_open_t2;
   assign held_entry_t2 = hold_other_t2 && !prt_tag_entry_spare_t2;
   assign held_waiter_t2 = hold_other_t2 && !prt_tag_waiter_spare_t2;
   assign held_t2 = held_waiter_t2 || (allocate_path_t2 && (held_way_t2 || held_entry_t2));

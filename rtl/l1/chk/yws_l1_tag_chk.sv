@@ -362,7 +362,7 @@ module yws_l1_tag_chk
 
   a_keep_way :
   assert property (@(posedge clk) disable iff (!rst_n)
-    other_x && tag_prt_allocate_t2 && !tag_hit_t2 && set_t2 == recorded_q[hold_warp_q] |->
+    other_x && tag_prt_allocate_t2 && set_t2 == recorded_q[hold_warp_q] |->
       $countones(
       open_x
   ) >= 2)

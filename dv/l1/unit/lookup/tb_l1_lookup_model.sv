@@ -568,7 +568,7 @@ package tb_l1_lookup_model;
         other       = hold_active && access.warp != hold_warp;
         held_waiter = other && free_waiters < 2;
         held_entry  = other && free_entries() < 2;
-        held_way    = other && way < 0 && set == warp_set[hold_warp] && open_ways(set) < 2;
+        held_way    = other && set == warp_set[hold_warp] && open_ways(set) < 2;
         held        = held_waiter || held_entry || held_way;
         served     = '0;
         rejected   = '0;
