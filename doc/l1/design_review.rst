@@ -8,9 +8,11 @@ Yucay-WS L1 Design Review
 The plan of the L1 block was reviewed before design work by a reviewer who had
 no part in it and was given the requirements, the plan and the LDST protocol of
 the issue engine. The reviewer worked concrete cases through the plan and
-reported the faults that could be shown. Every finding below was fixed in the
-plan before the RTL was written, and the fix is part of the Yucay-WS L1
-Interface Specification.
+reported the faults that could be shown. Findings L1-DR-1 to L1-DR-6 were
+fixed in the plan before the RTL was written. L1-DR-7 and L1-DR-8 were found
+later in a review of the tag unit and of the reject and progress rules, and
+L1-DR-9 by the streaming-miss measurement. They were fixed in the RTL. Every
+fix is part of the Yucay-WS L1 Interface Specification.
 
 2. Findings
 ===========
@@ -103,8 +105,8 @@ the test or run that covers it. Test names are top-level tests of
      - A hold keeps only one entry, one waiter and one way of the holder's
        recorded set, which is all its access lacks. Other warps allocate from
        the rest and are rejected (``REJECT_HELD``) only for the last free one.
-     - ``progress_flood``, ``progress_rotation``, tag unit checker (last
-       entry, waiter and way kept for the holder), unit test ``lookup``
+     - ``progress_flood``, ``progress_others_allocate``, tag unit checker
+       (last entry, waiter and way kept for the holder), unit test ``lookup``
    * - L1-DR-8
      - A warp rejected with ``REJECT_HELD`` takes the next hold only if its
        retry is the first access rejected for a resource after the hold ends,
@@ -119,6 +121,19 @@ the test or run that covers it. Test names are top-level tests of
        reject.
      - ``progress_flood``, ``progress_rotation``, tag unit checker (turn
        order, start within two cycles, wait bound), unit test ``lookup``
+   * - L1-DR-9
+     - 48 warps stream load misses behind a 100-cycle memory, and rejected
+       lanes are sent again at once. Every cycle forms a load access that
+       uses all 32 banks, so no fill can be paired. Each fill waits the fill
+       wait limit of 4 cycles and is then written alone, one line per 5
+       cycles, which caps the stream at 0.2 lines per cycle against its 0.25
+       target.
+     - High
+     - ``FILL_WAIT_LIMIT`` is 2 cycles, so a fill is written within 3 cycles
+       of reaching the head of the fill buffer, and ``B`` falls to
+       ``L + 520``.
+     - ``perf_miss_stream``, coalescer checker (fill wait bound), unit test
+       ``coalesce``
 
 3. Findings of the Protocol Models
 ==================================

@@ -41,7 +41,7 @@ Memory request FIFO             8 entries (``MEM_DEPTH``)
 Fill buffer                     2 fills (``FILL_DEPTH``)
 Writeback records               8 (``RECORDS``)
 Accept FIFO                     8 responses (``ACCEPT_DEPTH``)
-Fill wait limit                 4 cycles (``FILL_WAIT_LIMIT``)
+Fill wait limit                 2 cycles (``FILL_WAIT_LIMIT``)
 Hold limit                      1,024 cycles (``HOLD_LIMIT``)
 Clock                           2,200 ps on ASAP7
 =============================== ==============================================
@@ -634,7 +634,8 @@ resource causes.
      - Fewer than two entries are free
    * - Lanes that need a waiter, to allocate or to merge
      - Fewer than two waiters are free
-   * - Lanes of a tag miss in ``h``'s recorded set
+   * - Lanes that would reserve a way of ``h``'s recorded set, on a tag
+       hit or a tag miss
      - Fewer than two ways of that set are unreserved
 
 The accesses of ``h`` are decided normally and may take the last free
@@ -674,17 +675,17 @@ The terms of ``B`` are listed below.
      - ``L``
    * - Fills outstanding (4 reads per entry at most), each taking at most
        ``FILL_WAIT_LIMIT + 1`` cycles to be written
-     - 4 x 32 x 5 = 640
+     - 4 x 32 x 3 = 384
    * - Replays of every waiter, two cycles each at most
      - 2 x 64 = 128
    * - Total ``B``
-     - ``L + 776``
+     - ``L + 520``
 
 A holder that resends its rejected lanes within ``R`` cycles of each reject's
 accept response completes within ``B + R`` cycles of the hold's start plus the
-pipeline depth. ``B`` stays below ``HOLD_LIMIT`` for read latencies up to 248
+pipeline depth. ``B`` stays below ``HOLD_LIMIT`` for read latencies up to 503
 cycles, and with the fixed latency of 100 cycles used by the tests ``B`` is
-876 cycles.
+620 cycles.
 
 Each access of the holder that is decided without a resource reject ends the
 hold, so a holder completes one line per hold. The bounds for one warp that

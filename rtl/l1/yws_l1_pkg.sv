@@ -62,7 +62,7 @@ package yws_l1_pkg;
 
   // A buffered fill that has waited this many cycles at C for a bank-free
   // slot takes the next cycle alone.
-  localparam int FILL_WAIT_LIMIT = 4;
+  localparam int FILL_WAIT_LIMIT = 2;
 
   // A resource hold for a rejected warp is dropped after this many cycles.
   localparam int HOLD_LIMIT = 1024;
