@@ -94,8 +94,7 @@ module yws_l1_coalesce
 
   // Every pair of lanes is compared on its line from the held record, beside
   // the search for the lowest remaining lane, so that only one AND-OR follows
-  // the search in the loop. A select of the lowest lane's line followed by 32
-  // compares does not fit the cycle at the slow corner.
+  // the search in the loop.
   lane_matrix_t same_line;
   lane_mask_t   lowest_lane;
   logic         lowest_any_unused;
