@@ -13,6 +13,14 @@
 # the flops they meet. The latency is set with -source because a virtual
 # clock's network latency is dropped after the tree is built.
 proc yws_io_latency_set {} {
+  # A unit without flops has no tree, and its port paths run from clk_io to
+  # clk_io
+  if { [llength [all_registers -clock [get_clocks clk]]] == 0 } {
+    set_clock_latency -source 0 [get_clocks clk_io]
+    puts "pre_cts: no clocked cells, clk_io source latency 0"
+    return
+  }
+
   sta::redirect_string_begin
   report_clock_latency -clocks [get_clocks clk]
   set text [sta::redirect_string_end]
