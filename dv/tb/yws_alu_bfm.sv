@@ -95,7 +95,7 @@ module yws_alu_bfm
     state.retire_silent(cycle);
     alu_ws_wb_valid_w = state.next_writeback(cycle);
     alu_ws_wb_w       = alu_ws_wb_valid_w ? state.current.wb : '0;
-    alu_ws_credit_d   = state.next_credit(cycle);
+    alu_ws_credit_d   = state.next_credit(cycle, ws_alu_valid_d);
   endfunction
 
   // ==========================================================================

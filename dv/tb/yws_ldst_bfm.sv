@@ -35,6 +35,7 @@ module yws_ldst_bfm
   int           full_rejects                 [int];
   bit           in_reset = 1;
   bit           accept_valid;
+  bit           accept_stray;
   mask_t        reject_mask;
 
   // ==========================================================================
@@ -63,6 +64,7 @@ module yws_ldst_bfm
     end
     in_reset     = 1;
     accept_valid = 0;
+    accept_stray = 0;
     drive_idle();
   endfunction
 
@@ -165,6 +167,13 @@ module yws_ldst_bfm
     if (ldst_ws_credit_d) state.credit_seen();
     if (ldst_ws_wb_valid_w && ws_ldst_wb_ready_w) state.writeback_seen();
 
+    // Accept with no request outstanding, dropped by the block
+    if (accept_valid && accept_stray && ws_ldst_accept_ready_d) begin
+      stray_accepts[PORT]++;
+      accept_stray = 0;
+      accept_valid = 0;
+    end
+
     // Accept, oldest request first
     if (accept_valid && ws_ldst_accept_ready_d) begin
       request  = requests.pop_front();
@@ -216,6 +225,16 @@ module yws_ldst_bfm
       state.start(ldst_credits);
     end
 
+    // A stray accept goes out only while no request is outstanding or on the port
+    if (!accept_valid && stray_accept_left[PORT] > 0 && requests.size() == 0 &&
+        ws_ldst_valid_d !== 1'b1) begin
+      stray_accept_left[PORT]--;
+      reject_mask  = stray_accepts[PORT] % 3 == 0 ? '0 :
+          stray_accepts[PORT] % 3 == 1 ? '1 : mask_t'($urandom());
+      accept_stray = 1;
+      accept_valid = 1;
+    end
+
     if (!accept_valid && requests.size() > 0 && requests[0].due <= cycle && !chance(
             ldst_accept_gap_pct
         )) begin
@@ -227,7 +246,7 @@ module yws_ldst_bfm
 
     ldst_ws_wb_valid_w     = state.next_writeback(cycle);
     ldst_ws_wb_w           = ldst_ws_wb_valid_w ? state.current.wb : '0;
-    ldst_ws_credit_d       = state.next_credit(cycle);
+    ldst_ws_credit_d       = state.next_credit(cycle, ws_ldst_valid_d);
   endfunction
 
   // ==========================================================================

@@ -94,7 +94,7 @@ module yws_sfu_bfm
     state.retire_silent(cycle);
     sfu_ws_wb_valid_w = state.next_writeback(cycle);
     sfu_ws_wb_w       = sfu_ws_wb_valid_w ? state.current.wb : '0;
-    sfu_ws_credit_d   = state.next_credit(cycle);
+    sfu_ws_credit_d   = state.next_credit(cycle, ws_sfu_valid_d);
   endfunction
 
   // ==========================================================================

@@ -141,6 +141,12 @@ package yws_tb_pkg;
   // Thread memory, shared by every LDST port
   word_t memory[longint unsigned];
 
+  // Protocol errors driven on purpose, and taken by the block
+  int stray_accept_left[MAX_PORTS];
+  int stray_accepts[MAX_PORTS];
+  int stray_writebacks[MAX_PORTS][NUM_PIPES];
+  int over_credits[MAX_PORTS][NUM_PIPES];
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -286,8 +292,14 @@ package yws_tb_pkg;
     longint due;
     bit     has_wb;
     bit     returns_credit;
+    bit     stray;
     wb_t    wb;
   } pipe_item_t;
+
+  typedef class yws_pipe_port;
+
+  // Every pipe of every port, for the tests
+  yws_pipe_port pipe_ports[MAX_PORTS][NUM_PIPES];
 
   // Credits, in-flight work and the writeback queue of one pipe on one port
   class yws_pipe_port;
@@ -302,12 +314,15 @@ package yws_tb_pkg;
     pipe_item_t items           [$];
     bit         wb_valid;
     pipe_item_t current;
+    int         over_left;
+    bit         over_pulse;
 
     function new(int port, int pipe);
       this.port = port;
       this.pipe = pipe;
       unit = pipe == PIPE_ALU ? UNIT_ALU : pipe == PIPE_SFU ? UNIT_SFU : UNIT_LDST;
       credit_interval = 1;
+      pipe_ports[port][pipe] = this;
       drop();
     endfunction
 
@@ -317,6 +332,8 @@ package yws_tb_pkg;
       owed = 0;
       outstanding = 0;
       last_credit = -1000;
+      over_left = 0;
+      over_pulse = 0;
       pipe_pending[port][pipe] = 0;
     endfunction
 
@@ -326,6 +343,10 @@ package yws_tb_pkg;
 
     // Edge events
     function void credit_seen();
+      if (over_pulse) begin
+        over_credits[port][pipe]++;
+        return;
+      end
       outstanding++;
       if (outstanding > MAX_CREDITS)
         fail($sformatf("port %0d pipe %0d over 31 credits", port, pipe));
@@ -350,7 +371,8 @@ package yws_tb_pkg;
     endfunction
 
     function void writeback_seen();
-      model.writeback(port, pipe, current.wb);
+      if (current.stray) stray_writebacks[port][pipe]++;
+      else model.writeback(port, pipe, current.wb);
       if (current.returns_credit) owed++;
       wb_valid = 0;
       pipe_pending[port][pipe]--;
@@ -360,6 +382,17 @@ package yws_tb_pkg;
     function void push(pipe_item_t item);
       items.push_back(item);
       pipe_pending[port][pipe]++;
+    endfunction
+
+    // Writeback that names no pending entry, offered from the next cycle
+    function void inject_writeback(wb_t wb);
+      pipe_item_t item;
+      item.due            = cycle;
+      item.has_wb         = 1;
+      item.returns_credit = 0;
+      item.stray          = 1;
+      item.wb             = wb;
+      push(item);
     endfunction
 
     // Drive decisions
@@ -389,7 +422,16 @@ package yws_tb_pkg;
       return 1;
     endfunction
 
-    function bit next_credit(longint now);
+    // A pulse above the limit goes out only while the pipe holds 31 credits
+    // and no dispatch to it is on the port, so the pipe's count and the block's
+    // agree that it exceeds the limit.
+    function bit next_credit(longint now, bit dispatching = 0);
+      over_pulse = 0;
+      if (owed == 0 && over_left > 0 && outstanding == MAX_CREDITS && !dispatching) begin
+        over_left--;
+        over_pulse = 1;
+        return 1;
+      end
       if (owed == 0 || now - last_credit < longint'(credit_interval) || chance(
               credit_gap_pct
           )) begin
