@@ -4,6 +4,8 @@
 
 module yws_tests
   import yws_pkg::*;
+  import yws_isa_pkg::*;
+  import yws_model_pkg::*;
   import yws_prog_pkg::*;
   import yws_tb_pkg::*;
 #(
@@ -1286,6 +1288,756 @@ module yws_tests
   endtask
 
   // ==========================================================================
+  // Register file filled to its last row
+  // ==========================================================================
+
+  localparam int MAX_REG_COUNT = 256;
+  localparam int FULL_COUNTS[10] = '{256, 1, 5, 255, 37, 256, 3, 130, 256, 200};
+  localparam int FULL_WARP_STEP = 29;
+
+  // Every register is written, read back twice and one goes through memory.
+  // The store's address and data share a bank. With overrun set the warp
+  // ends by naming r255, which a count of 255 does not hold.
+  function automatic void fill_registers(yws_builder code, int count, int warp, bit overrun);
+    int data;
+
+    // Write
+    code.put(alu(ALU_LANEID, 0, -1, -1, -1, '0));
+    for (int r = 1; r < count; r++) begin
+      if (r % 5 == 0) code.put(sfu(SFU_ROT, r, 0, r - 1, -1));
+      else code.addi(r, 0, word_t'(r * 32'h0001_0003) ^ (word_t'(warp) << 24));
+    end
+
+    // Read back, downwards then across the rows
+    for (int r = count - 1; r >= 1; r--) code.op2(ALU_XOR, r, r, r - 1);
+    for (int r = 1; r < count; r++) code.op2(ALU_ADD, r, r, (r * 97 + 13) % count);
+
+    // Through memory
+    data = ((count - 2) / NUM_BANKS) * NUM_BANKS;
+    if (data < 0) data = 0;
+    code.store(0, data, 32'h40);
+    if (count >= 2) begin
+      code.load(count - 1, 0, 32'h40);
+      code.op2(ALU_ADD, count - 1, count - 1, data);
+    end
+    code.store(0, count - 1, 32'h80);
+    if (overrun) code.put(alu(ALU_ADD, 1, 255, 0, -1, '0));
+    code.exit_warp();
+  endfunction
+
+  // The first warp takes the last rows with 256 registers, the others pack
+  // the rows below it with no gap, the last of them cut to fit exactly
+  function automatic yws_kernel kernel_regfile_full();
+    yws_kernel  job;
+    yws_rng     rng;
+    yws_builder code;
+    launch_t    launch;
+    int         counts   [$];
+    int         bases    [$];
+    int         top_rows;
+    int         row;
+    int         index;
+
+    job      = new("regfile_full");
+    rng      = new(32'h0000_F011);
+    top_rows = rows_per_warp(MAX_REG_COUNT, NUM_BANKS);
+    counts.push_back(MAX_REG_COUNT);
+    bases.push_back(BANK_ROWS - top_rows);
+    row   = 0;
+    index = 0;
+    while (row < BANK_ROWS - top_rows) begin
+      int count;
+      int left;
+      left  = BANK_ROWS - top_rows - row;
+      count = FULL_COUNTS[index%$size(FULL_COUNTS)];
+      if (rows_per_warp(count, NUM_BANKS) > left) count = left * NUM_BANKS;
+      counts.push_back(count);
+      bases.push_back(row);
+      row += rows_per_warp(count, NUM_BANKS);
+      index++;
+    end
+
+    foreach (counts[i]) begin
+      int warp;
+      warp = (i * FULL_WARP_STEP + NUM_WARPS - 1) % NUM_WARPS;
+      code = new(job.prog, REGION_STRIDE * pc_t'(i + 1), rng);
+      fill_registers(code, counts[i], warp, counts[i] == MAX_REG_COUNT - 1);
+      launch = make_launch(warp, 0, counts.size(), code.start, FULL_MASK, counts[i], NUM_BANKS);
+      launch.reg_base = row_t'(bases[i]);
+      job.launches.push_back(launch);
+      $display("[%0d] warp %0d: %0d registers from row %0d", cycle, warp, counts[i], bases[i]);
+    end
+    return job;
+  endfunction
+
+  task automatic test_regfile_full();
+    ldst_reject_mode      = REJECT_ALL_N;
+    ldst_reject_all_times = 3;
+    run_to_end(kernel_regfile_full());
+  endtask
+
+  // ==========================================================================
+  // Protocol errors dropped without effect
+  // ==========================================================================
+
+  localparam int PERR_TARGET = 0;
+  localparam int PERR_SLOW = 2;
+  localparam int PERR_BRIEF = 4;
+  localparam int PERR_UNUSED = 46;
+  localparam int PERR_HOLD = 1_500;
+  localparam int PERR_SLOW_LENGTH = 400;
+  localparam int PERR_LATENCY = 200;
+  localparam int PERR_SETTLE = 20;
+  localparam int PERR_QUIET = 100;
+  localparam int PERR_WAIT_LIMIT = 5_000;
+  localparam int PERR_SLOW_MARGIN = 40;
+
+  pc_t perr_target_bar;
+  pc_t perr_slow_bar;
+  bit  credit_watch;
+  bit  credit_drained  [MAX_PORTS][NUM_PIPES];
+
+  // The block held no credit of the pipe at some edge
+  always @(posedge clk) begin
+    if (credit_watch && ws_env_rst_n === 1'b1) begin
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+          if (pipe_ports[port][pipe].outstanding == 0) credit_drained[port][pipe] = 1;
+        end
+      end
+    end
+  end
+
+  // The brief warp runs first in rows that the target takes after it
+  // retires. The target waits at a barrier for the slow warps, one per
+  // scheduler, whose instructions have no destination.
+  function automatic yws_kernel kernel_perr_dropped();
+    yws_directed directed;
+    yws_builder  brief;
+    yws_builder  target;
+    yws_builder  slow;
+    launch_t     launch;
+    directed = new("perr_dropped", NUM_BANKS);
+
+    brief = directed.region();
+    brief.store(R_LANE, R_WORK, 32'h10);
+    brief.exit_warp();
+
+    // Every register read after the barrier, then every entry used
+    target = directed.region();
+    perr_target_bar = target.pc;
+    target.barrier();
+    for (int r = 0; r < REG_COUNT; r += 2) target.put(alu(ALU_ADD, -1, r, r + 1, -1, '0));
+    for (int i = 0; i < 2 * PWT_ENTRIES; i++) target.addi(R_WORK + i, R_WORK + i, word_t'(i + 1));
+    for (int r = 0; r < REG_COUNT; r += 2) target.put(alu(ALU_XOR, -1, r, r + 1, -1, '0));
+    target.store(R_LANE, R_WORK, 32'h20);
+    target.exit_warp();
+
+    slow = directed.region();
+    for (int i = 0; i < PERR_SLOW_LENGTH; i++) begin
+      slow.put(alu(ALU_ADD, -1, R_WORK + i % 8, R_LANE, -1, '0));
+    end
+    for (int i = 0; i < PERR_SLOW_LENGTH; i++) begin
+      slow.put(sfu(SFU_ROT, -1, R_WORK + i % 8, R_LANE, -1));
+    end
+    perr_slow_bar = slow.pc;
+    slow.barrier();
+    slow.store(R_LANE, R_WORK, 32'h30);
+    slow.exit_warp();
+
+    launch = make_launch(PERR_BRIEF, 1, 1, brief.start, FULL_MASK, REG_COUNT, NUM_BANKS);
+    launch.reg_base = '0;
+    directed.kernel.launches.push_back(launch);
+    directed.launch(PERR_TARGET, 0, 1 + NUM_SCHED, target);
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      directed.launch(PERR_SLOW + port, 0, 1 + NUM_SCHED, slow);
+    end
+    return directed.kernel;
+  endfunction
+
+  task automatic expect_perr(int count, perr_e kind);
+    logic [31:0] data;
+    tb_top.u_apb.read_ok(ADDR_PERR_INFO, data);
+    $display("[%0d] PERR_INFO %h, expected %0d errors of kind %0d", cycle, data, count, kind);
+    if (data[31] !== 1'b1 || data[15:0] !== 16'(count) || data[17:16] !== kind) begin
+      fail($sformatf("PERR_INFO %h, expected valid, count %0d and kind %0d", data, count, kind));
+    end
+  endtask
+
+  task automatic perr_clear();
+    tb_top.u_apb.write_ok(ADDR_CTRL, CTRL_COUNT_ENABLE | CTRL_FAULT_CLEAR);
+    tb_top.u_apb.read_expect(ADDR_PERR_INFO, 32'h0);
+  endtask
+
+  task automatic credit_over(int port, int pipe);
+    int taken;
+    int waited;
+    taken = over_credits[port][pipe];
+    pipe_ports[port][pipe].over_left = 1;
+    waited = 0;
+    while (over_credits[port][pipe] == taken) begin
+      if (waited++ > PERR_WAIT_LIMIT)
+        fail($sformatf("port %0d pipe %0d never held 31 credits", port, pipe));
+      @(posedge clk);
+    end
+    wait_cycles(PERR_SETTLE);
+  endtask
+
+  task automatic stray_accept(int port);
+    int taken;
+    int waited;
+    taken = stray_accepts[port];
+    stray_accept_left[port] = 1;
+    waited = 0;
+    while (stray_accepts[port] == taken) begin
+      if (waited++ > PERR_WAIT_LIMIT) fail($sformatf("port %0d never free of LDST requests", port));
+      @(posedge clk);
+    end
+    wait_cycles(PERR_SETTLE);
+  endtask
+
+  task automatic stray_writeback(int port, int pipe, int warp, int tag, int dst);
+    wb_t wb;
+    int  taken;
+    int  waited;
+    wb.warp = warp_t'(warp);
+    wb.tag  = tag_t'(tag);
+    wb.dst  = reg_t'(dst);
+    wb.mask = '1;
+    for (int lane = 0; lane < NUM_LANES; lane++) wb.data[lane] = $urandom();
+    taken = stray_writebacks[port][pipe];
+    $display("[%0d] stray writeback port %0d pipe %0d warp %0d tag %0d r%0d", cycle, port, pipe,
+             warp, tag, dst);
+    pipe_ports[port][pipe].inject_writeback(wb);
+    waited = 0;
+    while (stray_writebacks[port][pipe] == taken) begin
+      if (waited++ > PERR_WAIT_LIMIT)
+        fail($sformatf("port %0d pipe %0d stray writeback never taken", port, pipe));
+      @(posedge clk);
+    end
+    wait_cycles(PERR_SETTLE);
+  endtask
+
+  // The target is quiet at its barrier, with every instruction ahead of it
+  // dispatched and written back
+  function automatic bit target_quiet();
+    yws_warp_state w;
+    w = model.warps[PERR_TARGET];
+    return w != null && w.pc >= perr_target_bar && !w.expect_pending() && w.ldst_state == LDST_NONE;
+  endfunction
+
+  task automatic test_perr_dropped();
+    yws_kernel job;
+    int        count;
+    int        waited;
+
+    knobs_fast();
+    alu_credits        = MAX_CREDITS;
+    sfu_credits        = MAX_CREDITS;
+    ldst_credits       = MAX_CREDITS;
+    job                = kernel_perr_dropped();
+    hold_launch_index  = 1;
+    hold_launch_count  = 1 + NUM_SCHED;
+    hold_launch_cycles = PERR_HOLD;
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+
+    // Credit above the limit, one pipe at a time
+    count = 0;
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        credit_over(port, pipe);
+        count++;
+        expect_perr(count, PERR_CREDIT_OVER);
+      end
+    end
+    perr_clear();
+
+    // Accepts with the block idle
+    count = 0;
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      for (int i = 0; i < 3; i++) begin
+        stray_accept(port);
+        count++;
+      end
+    end
+    expect_perr(count, PERR_ACCEPT_NONE);
+    perr_clear();
+
+    // Brief warp retired before the target takes its rows
+    tb_top.u_cta.run(job);
+    waited = 0;
+    while (tb_top.u_cta.run_retired < 1) begin
+      if (waited++ > PERR_HOLD) fail("brief warp not retired within the launch hold");
+      @(posedge clk);
+    end
+    if (tb_top.u_cta.run_launched != 1) fail("target launched before the brief warp retired");
+
+    waited = 0;
+    while (!target_quiet()) begin
+      if (waited++ > PERR_WAIT_LIMIT)
+        fail("target never reached its barrier with no write pending");
+      @(posedge clk);
+    end
+    // Writebacks already taken may still wait in the write FIFOs, and a
+    // stray one must not reach the block before they are written
+    wait_cycles(PERR_QUIET);
+    $display("[%0d] target quiet at its barrier", cycle);
+
+    // From here the slow warps hold every ALU and SFU credit for a while,
+    // so a credit counted above the limit would show as a dispatch without one
+    alu_latency     = PERR_LATENCY;
+    sfu_latency_min = PERR_LATENCY;
+    sfu_latency_max = PERR_LATENCY;
+    credit_watch    = 1;
+
+    // Writebacks to free entries: the target's, the retired brief warp's,
+    // whose rows the target holds, and a slot never launched on every port
+    count           = 0;
+    for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+      for (int tag = 0; tag < PWT_ENTRIES; tag++) begin
+        stray_writeback(0, pipe, PERR_TARGET, tag, (tag * 7 + pipe * 13) % REG_COUNT);
+        count++;
+      end
+      stray_writeback(0, pipe, PERR_BRIEF, pipe, (pipe * 11 + 5) % REG_COUNT);
+      count++;
+      for (int port = 0; port < NUM_SCHED; port++) begin
+        stray_writeback(port, pipe, PERR_UNUSED + port, pipe + 2, (pipe * 17 + 3) % REG_COUNT);
+        count++;
+      end
+    end
+    expect_perr(count, PERR_WB_FREE_ENTRY);
+    perr_clear();
+
+    // Accepts while the slow warps issue
+    count = 0;
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      for (int i = 0; i < 2; i++) begin
+        stray_accept(port);
+        count++;
+      end
+    end
+    expect_perr(count, PERR_ACCEPT_NONE);
+    perr_clear();
+
+    // The barrier must still be closed, or the target may have taken an
+    // entry that a stray writeback named
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      yws_warp_state w;
+      w = model.warps[PERR_SLOW+port];
+      if (w == null || w.pc + PERR_SLOW_MARGIN > perr_slow_bar) begin
+        fail("slow warp near its barrier before the strays were checked");
+      end
+    end
+
+    wait_kernel();
+    for (int port = 0; port < NUM_SCHED; port++) begin
+      for (int pipe = PIPE_ALU; pipe <= PIPE_SFU; pipe++) begin
+        if (!credit_drained[port][pipe]) begin
+          fail($sformatf("port %0d pipe %0d never used all 31 credits", port, pipe));
+        end
+      end
+    end
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // CTA slot reused with other sizes
+  // ==========================================================================
+
+  localparam int REUSE_CTA = 7;
+  localparam int REUSE_HOLD = 1_500;
+  localparam int REUSE_LEAVERS = 6;
+  localparam int REUSE_PARTIAL = 6;
+  localparam int REUSE_PARTNER_STEP = 7;
+  localparam int REUSE_MARGIN = 20;
+
+  pc_t reuse_bar_pc[3][NUM_WARPS];
+  pc_t reuse_last_bar;
+
+  // Kinds of phase-three warp
+  localparam int REUSE_EXCHANGE = 0;
+  localparam int REUSE_LEAVE = 1;
+  localparam int REUSE_SPLIT = 2;
+
+  // Each warp stores its shared row, and after the barrier loads its
+  // partner's row. A leaving warp stores and exits before any barrier, a
+  // split warp loses its upper lanes to EXIT first.
+  function automatic yws_builder reuse_program(yws_directed directed, int warp, int partner,
+                                               word_t base, int kind);
+    yws_builder code;
+    pc_t        branch_pc;
+    code = directed.region();
+    code.addi(30, R_LANE, base + word_t'(warp * NUM_LANES));
+    code.put(sfu(SFU_HASH, 31, R_LANE, R_WARP, R_ONE));
+    code.put(ldst(LDST_STORE_SHARED, -1, 30, 31, '0));
+    if (kind == REUSE_LEAVE) begin
+      code.exit_warp();
+      return code;
+    end
+    if (kind == REUSE_SPLIT) begin
+      code.cond_below(R_COND, NUM_LANES / 2);
+      branch_pc = code.branch(R_COND);
+      code.exit_warp();
+      code.patch(branch_pc, code.pc, code.pc);
+    end
+    reuse_last_bar = code.pc;
+    code.barrier();
+    code.addi(32, R_LANE, base + word_t'(partner * NUM_LANES));
+    code.put(ldst(LDST_LOAD_SHARED, 33, 32, -1, '0));
+    code.op2(ALU_XOR, 34, 33, 31);
+    code.store(R_LANE, 34, 32'h90);
+    code.barrier();
+    code.work(2);
+    code.exit_warp();
+    return code;
+  endfunction
+
+  // Three kernels on one program image, all in one CTA slot: two warps,
+  // then three with the last launched late, then 48 with some gone before
+  // the barrier and the last two launched late
+  function automatic yws_kernel kernel_cta_reuse(output yws_kernel phases[3]);
+    yws_directed directed;
+    yws_builder  code;
+    int          trio     [3];
+    directed = new("cta_reuse", NUM_BANKS);
+    foreach (phases[i]) begin
+      phases[i]      = new($sformatf("cta_reuse phase %0d", i + 1));
+      phases[i].prog = directed.kernel.prog;
+      for (int w = 0; w < NUM_WARPS; w++) reuse_bar_pc[i][w] = '0;
+    end
+
+    for (int w = 0; w < 2; w++) begin
+      code = reuse_program(directed, w, 1 - w, 32'h200, REUSE_EXCHANGE);
+      phases[0].launches.push_back(make_launch(
+                                   w, REUSE_CTA, 2, code.start, FULL_MASK, REG_COUNT, NUM_BANKS));
+    end
+
+    trio = '{0, 1, 5};
+    foreach (trio[i]) begin
+      code = reuse_program(directed, trio[i], trio[(i+1)%3], 32'h400, REUSE_EXCHANGE);
+      reuse_bar_pc[1][trio[i]] = reuse_last_bar;
+      phases[1].launches.push_back(
+          make_launch(trio[i], REUSE_CTA, 3, code.start, FULL_MASK, REG_COUNT, NUM_BANKS));
+    end
+
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      int kind;
+      kind = w < REUSE_LEAVERS ? REUSE_LEAVE : w < REUSE_LEAVERS + REUSE_PARTIAL ? REUSE_SPLIT :
+          REUSE_EXCHANGE;
+      code = reuse_program(directed, w, (w + REUSE_PARTNER_STEP) % NUM_WARPS, 32'h800, kind);
+      if (kind == REUSE_EXCHANGE) reuse_bar_pc[2][w] = reuse_last_bar;
+      phases[2].launches.push_back(
+          make_launch(w, REUSE_CTA, NUM_WARPS, code.start, FULL_MASK, REG_COUNT, NUM_BANKS));
+    end
+    return directed.kernel;
+  endfunction
+
+  // Before the held launches go, some warp already waits at the barrier
+  task automatic check_waiting(int phase, int held_first);
+    int waiting;
+    while (cycle < tb_top.u_cta.run_start + longint'(REUSE_HOLD - REUSE_MARGIN)) @(posedge clk);
+    waiting = 0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (reuse_bar_pc[phase][w] != '0 && model.warps[w] != null &&
+          model.warps[w].pc >= reuse_bar_pc[phase][w]) begin
+        waiting++;
+      end
+    end
+    $display("[%0d] %0d warps at the barrier before the late launch", cycle, waiting);
+    if (waiting == 0) fail("no warp waited at the barrier for the late launch");
+    if (tb_top.u_cta.live[held_first]) fail("held warp launched before its hold ended");
+  endtask
+
+  task automatic test_cta_reuse();
+    yws_kernel job;
+    yws_kernel phases[3];
+    job = kernel_cta_reuse(phases);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+
+    tb_top.u_cta.run(phases[0]);
+    wait_kernel();
+    $display("[%0d] two-warp CTA done", cycle);
+
+    hold_launch_index  = 2;
+    hold_launch_count  = 1;
+    hold_launch_cycles = REUSE_HOLD;
+    tb_top.u_cta.run(phases[1]);
+    check_waiting(1, 5);
+    wait_kernel();
+    $display("[%0d] three-warp CTA done", cycle);
+
+    hold_launch_index = NUM_WARPS - 2;
+    hold_launch_count = 2;
+    tb_top.u_cta.run(phases[2]);
+    check_waiting(2, NUM_WARPS - 2);
+    wait_kernel();
+    $display("[%0d] %0d-warp CTA done", cycle, NUM_WARPS);
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Branches reconverging at the base context
+  // ==========================================================================
+
+  // Region one nests two such branches, every path ending in EXIT. In region
+  // two taken lanes retry the branch, so its path entry is pushed at depth
+  // 0 and then merged. In region three the branch sits in an else arm, so
+  // its reconvergence entry names the reserved PC and must be popped empty.
+  function automatic yws_kernel kernel_div_base_rpc();
+    yws_directed directed;
+    yws_builder  code;
+    pc_t         outer_pc;
+    pc_t         inner_pc;
+    pc_t         taken_pc;
+    pc_t         head_pc;
+    pc_t         skip_pc;
+    pc_t         else_pc;
+    pc_t         end_pc;
+    directed = new("div_base_rpc", NUM_BANKS);
+
+    code = directed.region();
+    code.cond_pattern(R_COND, 32'h5A5A_0FF0);
+    code.cond_pattern(R_TEMP2, 32'h3333_CCCC);
+    outer_pc = code.branch(R_COND);
+    code.work(2);
+    code.store(R_LANE, R_WORK, 32'h10);
+    code.exit_warp();
+    code.patch(outer_pc, code.pc, RPC_BASE);
+    code.work(2);
+    inner_pc = code.branch(R_TEMP2);
+    code.work(1);
+    code.store(R_LANE, R_WORK + 1, 32'h11);
+    code.exit_warp();
+    code.patch(inner_pc, code.pc, RPC_BASE);
+    code.work(1);
+    code.store(R_LANE, R_WORK + 2, 32'h12);
+    code.exit_warp();
+    directed.launch(0, 0, 6, code);
+    directed.launch(1, 0, 6, code, 32'hF0F0_F0F1);
+
+    // Lane l passes the branch (l mod 4) + 1 times
+    code = directed.region();
+    code.mov(R_COUNTER, 0);
+    code.mov(R_TEMP3, 3);
+    code.op2(ALU_AND, R_TEMP3, R_LANE, R_TEMP3);
+    code.addi(R_TEMP3, R_TEMP3, 1);
+    head_pc = code.pc;
+    code.addi(R_COUNTER, R_COUNTER, 1);
+    code.work(1);
+    code.op2(ALU_SLT, R_COND, R_COUNTER, R_TEMP3);
+    taken_pc = code.branch(R_COND);
+    code.patch(taken_pc, head_pc, RPC_BASE);
+    code.op2(ALU_ADD, 30, R_COUNTER, R_LANE);
+    code.work(1);
+    code.store(R_LANE, 30, 32'h20);
+    code.exit_warp();
+    directed.launch(2, 0, 6, code);
+    directed.launch(3, 0, 6, code, 32'h0000_FFF0);
+
+    code = directed.region();
+    code.cond_below(R_COND, 20);
+    code.cond_pattern(R_TEMP2, 32'h000A_5A5A);
+    outer_pc = code.branch(R_COND);
+    code.work(2);
+    skip_pc  = code.emit(bra(-1, '0, '0));
+    else_pc  = code.pc;
+    inner_pc = code.branch(R_TEMP2);
+    code.work(1);
+    code.exit_warp();
+    taken_pc = code.pc;
+    code.work(1);
+    code.exit_warp();
+    end_pc = code.pc;
+    code.patch(outer_pc, else_pc, end_pc);
+    code.patch(skip_pc, end_pc, '0);
+    code.patch(inner_pc, taken_pc, RPC_BASE);
+    code.work(2);
+    code.store(R_LANE, R_WORK + 3, 32'h30);
+    code.exit_warp();
+    directed.launch(4, 0, 6, code);
+    directed.launch(5, 0, 6, code, 32'h8000_3FFF);
+    return directed.kernel;
+  endfunction
+
+  task automatic test_div_base_rpc();
+    run_to_end(kernel_div_base_rpc());
+  endtask
+
+  // ==========================================================================
+  // Retire order
+  // ==========================================================================
+
+  localparam int RETIRE_WARPS[12] = '{3, 7, 10, 14, 20, 21, 29, 33, 38, 40, 44, 47};
+  localparam int RETIRE_STEP = 12;
+  localparam int RETIRE_SETTLE = 200;
+  localparam int RETIRE_WAIT_LIMIT = 30_000;
+
+  int retire_order [$];
+  bit retire_watch;
+
+  always @(posedge clk) begin
+    if (retire_watch && ws_env_rst_n === 1'b1 && tb_top.ws_cta_retire_valid_x === 1'b1 &&
+        tb_top.cta_ws_retire_ready_x === 1'b1) begin
+      retire_order.push_back(int'(tb_top.ws_cta_retire_x.warp));
+    end
+  end
+
+  // Higher warps run shorter programs, so they finish first, and every
+  // other warp ends on a register-range fault
+  function automatic yws_kernel kernel_retire_order();
+    yws_directed directed;
+    yws_builder  code;
+    directed = new("retire_order", NUM_BANKS);
+    foreach (RETIRE_WARPS[i]) begin
+      code = directed.region();
+      code.work(8 + ($size(RETIRE_WARPS) - 1 - i) * RETIRE_STEP);
+      code.store(R_LANE, R_WORK, 32'h50);
+      if (i % 2 == 1) code.put(alu(ALU_ADD, R_WORK, R_WORK, REG_COUNT + i, -1, '0));
+      code.exit_warp();
+      directed.launch(RETIRE_WARPS[i], 0, $size(RETIRE_WARPS), code);
+    end
+    return directed.kernel;
+  endfunction
+
+  // Every warp ended and drained as far as the ports show
+  function automatic bit every_warp_ended();
+    foreach (model.warps[slot]) begin
+      yws_warp_state w;
+      w = model.warps[slot];
+      if (w == null) continue;
+      model.advance(w);
+      if (!w.done || w.expect_pending() || w.ldst_state != LDST_NONE) return 0;
+    end
+    return total_pending() == 0;
+  endfunction
+
+  task automatic test_retire_order();
+    yws_kernel job;
+    retire_t   held;
+    int        waited;
+
+    job = kernel_retire_order();
+    use_kernel(job);
+    read_plusargs();
+    retire_ready_pct = 0;
+    reset_leave();
+    tb_top.u_cta.run(job);
+
+    waited = 0;
+    forever begin
+      if (tb_top.u_cta.run_launched == $size(RETIRE_WARPS) && every_warp_ended()) break;
+      if (waited++ > RETIRE_WAIT_LIMIT) fail("warps never ended with their retires refused");
+      @(posedge clk);
+    end
+    wait_cycles(RETIRE_SETTLE);
+    if (tb_top.ws_cta_retire_valid_x !== 1'b1) fail("no retire record offered");
+    held = tb_top.ws_cta_retire_x;
+    $display("[%0d] every warp ended, warp %0d offered", cycle, held.warp);
+
+    // The record offered first stays first, the others follow lowest first
+    retire_watch     = 1;
+    retire_ready_pct = 100;
+    wait_kernel();
+    @(negedge clk);
+    $display("[%0d] retire order %p", cycle, retire_order);
+    if (retire_order.size() != $size(RETIRE_WARPS)) begin
+      fail($sformatf("%0d retires seen, %0d launched", retire_order.size(), $size(RETIRE_WARPS)));
+    end
+    if (retire_order[0] != int'(held.warp)) begin
+      fail($sformatf("warp %0d retired first, warp %0d was offered", retire_order[0], held.warp));
+    end
+    for (int i = 2; i < retire_order.size(); i++) begin
+      if (retire_order[i] < retire_order[i-1]) begin
+        fail($sformatf(
+             "warp %0d retired after warp %0d while both waited", retire_order[i], retire_order[i-1]
+             ));
+      end
+    end
+    finish_test();
+  endtask
+
+  // ==========================================================================
+  // Unaligned register addresses
+  // ==========================================================================
+
+  localparam logic [11:0] UNALIGNED_READS[10] = '{
+      12'h001,
+      12'h002,
+      12'h003,
+      12'h009,
+      12'h00A,
+      12'h00B,
+      12'h016,
+      12'h01D,
+      12'h042,
+      12'h05F
+  };
+  localparam logic [11:0] UNALIGNED_WRITES[4] = '{12'h009, 12'h00A, 12'h00B, 12'h001};
+
+  task automatic expect_unmapped(input logic write, input logic [11:0] address,
+                                 input logic [31:0] value);
+    logic [31:0] data;
+    logic        error;
+    if (write) tb_top.u_apb.write(address, value, error);
+    else tb_top.u_apb.read(address, data, error);
+    if (error !== 1'b1) begin
+      fail($sformatf("APB %s %03h without PSLVERR", write ? "write" : "read", address));
+    end
+  endtask
+
+  // Writes that would clear the counters, the fault log or COUNT_ENABLE if
+  // they reached CTRL, after a kernel with two faults
+  task automatic test_csr_unaligned();
+    yws_kernel        job;
+    logic      [31:0] fault_count;
+    logic      [31:0] fault_info;
+    logic      [31:0] fault_pc;
+    logic      [31:0] issued;
+    logic      [31:0] earlier;
+    logic      [31:0] data;
+
+    job = kernel_directed("fault_badop", NUM_BANKS);
+    use_kernel(job);
+    read_plusargs();
+    reset_leave();
+    tb_top.u_cta.run(job);
+    wait_kernel();
+    wait_quiet();
+
+    tb_top.u_apb.read_ok(ADDR_FAULT_COUNT, fault_count);
+    tb_top.u_apb.read_ok(ADDR_FAULT_INFO, fault_info);
+    tb_top.u_apb.read_ok(ADDR_FAULT_PC, fault_pc);
+    tb_top.u_apb.read_ok(ADDR_ISSUED0, issued);
+    if (fault_count != 32'(faults_since_reset) || !fault_info[31] || issued == 0) begin
+      fail($sformatf(
+           "FAULT_COUNT %0d FAULT_INFO %h ISSUED0 %0d before the unaligned accesses",
+           fault_count,
+           fault_info,
+           issued
+           ));
+    end
+
+    foreach (UNALIGNED_READS[i]) expect_unmapped(1'b0, UNALIGNED_READS[i], '0);
+    tb_top.u_apb.read_ok(ADDR_CYCLES, earlier);
+    foreach (UNALIGNED_WRITES[i]) expect_unmapped(1'b1, UNALIGNED_WRITES[i], 32'hFFFF_FFFF);
+    foreach (UNALIGNED_WRITES[i]) expect_unmapped(1'b1, UNALIGNED_WRITES[i], 32'h0);
+
+    tb_top.u_apb.read_expect(ADDR_CTRL, CTRL_COUNT_ENABLE);
+    tb_top.u_apb.read_ok(ADDR_CYCLES, data);
+    if (data <= earlier)
+      fail($sformatf("CYCLES %0d then %0d around unaligned writes", earlier, data));
+    tb_top.u_apb.read_expect(ADDR_ISSUED0, issued);
+    tb_top.u_apb.read_expect(ADDR_FAULT_COUNT, fault_count);
+    tb_top.u_apb.read_expect(ADDR_FAULT_INFO, fault_info);
+    tb_top.u_apb.read_expect(ADDR_FAULT_PC, fault_pc);
+    finish_test();
+  endtask
+
+  // ==========================================================================
   // Selection
   // ==========================================================================
 
@@ -1295,7 +2047,8 @@ module yws_tests
     $display("smoke straight reset_alone reset_mid reset_first_cycle csr perf structured");
     $display("collect_min issue_back_to_back issue_dependent_chain redirect_in_select");
     $display("launch_in_select fault_while_selected reset_in_issue reset_busy unit_reuse");
-    $display("dual_contested_unit");
+    $display("dual_contested_unit regfile_full perr_dropped cta_reuse div_base_rpc retire_order");
+    $display("csr_unaligned");
     foreach (names[index]) $display("directed_%s", names[index]);
   endtask
 
@@ -1332,6 +2085,12 @@ module yws_tests
       "reset_busy": test_reset_busy();
       "unit_reuse": test_unit_reuse();
       "dual_contested_unit": test_dual_contested_unit();
+      "regfile_full": test_regfile_full();
+      "perr_dropped": test_perr_dropped();
+      "cta_reuse": test_cta_reuse();
+      "div_base_rpc": test_div_base_rpc();
+      "retire_order": test_retire_order();
+      "csr_unaligned": test_csr_unaligned();
       "list": begin
         list_tests();
         $finish;
