@@ -146,9 +146,12 @@ module yws_writeback_chk
         pipe_ws_wb_valid_w[s][p] |-> (pipe_ws_wb_w[s][p].mask != '0))
       else $error("writeback %0d.%0d with an empty lane mask", s, p);
 
+      // A writeback for a free entry is dropped without a write, and its
+      // warp's base can be stale or never set
       a_wb_row_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (pipe_ws_wb_valid_w[s][p] && (int'(pipe_ws_wb_w[s][p].warp) < NUM_WARPS)) |->
+        (pipe_ws_wb_valid_w[s][p] && (int'(pipe_ws_wb_w[s][p].warp) < NUM_WARPS) &&
+         yws_writeback.entry_valid_pad[pipe_ws_wb_w[s][p].warp][pipe_ws_wb_w[s][p].tag]) |->
           (int'(wc_wb_reg_base_x[pipe_ws_wb_w[s][p].warp]) + int'(row_offset) < BANK_ROWS))
       else $error("writeback %0d.%0d row past the bank", s, p);
     end
