@@ -148,6 +148,12 @@ Test                        Content
 ``directed_barrier_*``      Exited warps, late launches, a faulting warp, a store and EXIT before another warp's load
 ``directed_ldst_*``         Store and load with 32 lanes rejected one lane per pass
 ``directed_wb_*``           Writebacks held back then released against reads on one bank
+``regfile_full``            Warps allocated up to exactly the bank rows with register counts from 1 to 256, r255 faulting at count 255 and legal at 256, and 32-lane stores and loads rejected onto one bank
+``perr_dropped``            Writebacks to free entries of a live warp, a retired slot and a never-launched slot, an accept with nothing outstanding and a credit above 31, each dropped and logged in ``PERR_INFO``
+``cta_reuse``               CTA slots reused with 2, 3 and 48 warps, late launches, and warps exited and split before the barrier
+``div_base_rpc``            A branch reconverging at ``0xFFFF_FFFF``, with the path entry alone at depth 0 and the entry naming the reserved PC popped empty
+``retire_order``            Several warps waiting to retire, lowest first, with a held record staying first
+``csr_unaligned``           Register addresses that are not a multiple of four answer with ``PSLVERR`` and have no effect
 =========================== =====================================================================
 
 Random tests use fixed seeds, random initial flop and RAM contents
@@ -172,9 +178,9 @@ Every other test                                1 and 2                2 each
 =============================================== ====================== ==================
 
 The ``perf`` test stays on seed 1, because the specification measures its
-workload on fixed seeds. The list holds 78 runs of the single variant and 80
+workload on fixed seeds. The list holds 90 runs of the single variant and 92
 of the dual variant, which adds ``dual_contested_unit``, so ``make test``
-runs 158 top-level runs and 11 unit testbenches.
+runs 182 top-level runs and 11 unit testbenches.
 
 4.2 Soak Runs
 -------------
