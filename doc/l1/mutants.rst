@@ -144,7 +144,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - and_to_or
      - data
      - coalesce
-     - pending
+     - killed
    * - L10
      - rtl/l1/yws_l1_tag.sv
      - 347
@@ -153,7 +153,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - zero_to_one
      - control
      - lookup
-     - pending
+     - killed
    * - L11
      - rtl/l1/yws_l1_tag.sv
      - 235
@@ -162,7 +162,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ne_to_eq
      - control
      - lookup
-     - pending
+     - killed
    * - L12
      - rtl/l1/yws_l1_tag.sv
      - 75
@@ -171,7 +171,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - lookup
-     - pending
+     - killed
    * - L13
      - rtl/l1/yws_l1_tag.sv
      - 395
@@ -180,7 +180,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - lookup
-     - pending
+     - killed
    * - L14
      - rtl/l1/yws_l1_prt.sv
      - 299
@@ -189,7 +189,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - enable_to_one
      - control
      - lookup
-     - pending
+     - killed
    * - L15
      - rtl/l1/yws_l1_prt.sv
      - 301
@@ -198,7 +198,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - enable_to_one
      - control
      - lookup
-     - pending
+     - killed
    * - L16
      - rtl/l1/yws_l1_prt.sv
      - 245
@@ -207,7 +207,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - bitand_to_or
      - control
      - lookup
-     - pending
+     - killed
    * - L17
      - rtl/l1/yws_l1_prt.sv
      - 109
@@ -216,7 +216,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - lookup
-     - pending
+     - killed
    * - L18
      - rtl/l1/yws_l1_prt.sv
      - 228
@@ -225,7 +225,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - lookup
-     - pending
+     - killed
    * - L19
      - rtl/l1/yws_l1_data.sv
      - 89
@@ -234,7 +234,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - top:random
-     - pending
+     - killed
    * - L20
      - rtl/l1/yws_l1_data.sv
      - 81
@@ -243,7 +243,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - zero_to_one
      - data
      - top:random
-     - pending
+     - killed
    * - L21
      - rtl/l1/yws_l1_data.sv
      - 80
@@ -252,7 +252,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - enable_to_one
      - control
      - top:random
-     - pending
+     - killed
    * - L22
      - rtl/l1/yws_l1_mem.sv
      - 166
@@ -261,7 +261,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - drop_not
      - control
      - top:random
-     - pending
+     - killed
    * - L23
      - rtl/l1/yws_l1_mem.sv
      - 152
@@ -270,7 +270,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - drop_not
      - data
      - top:random
-     - pending
+     - killed
    * - L24
      - rtl/l1/yws_l1_mem.sv
      - 217
@@ -279,7 +279,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - top:random
-     - pending
+     - survived
    * - L25
      - rtl/l1/yws_l1_resp.sv
      - 194
@@ -288,7 +288,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - bitor_to_and
      - data
      - resp
-     - pending
+     - killed
    * - L26
      - rtl/l1/yws_l1_resp.sv
      - 224
@@ -297,7 +297,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - bitand_to_or
      - data
      - resp
-     - pending
+     - killed
    * - L27
      - rtl/l1/yws_l1_resp.sv
      - 260
@@ -306,7 +306,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - eq_to_ne
      - control
      - resp
-     - pending
+     - killed
    * - L28
      - rtl/l1/yws_l1_resp.sv
      - 321
@@ -315,7 +315,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - zero_to_one
      - control
      - resp
-     - pending
+     - survived
    * - L29
      - rtl/l1/yws_l1_csr.sv
      - 171
@@ -324,7 +324,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - one_to_zero
      - control
      - top:csr_regs
-     - pending
+     - killed
    * - L30
      - rtl/l1/yws_l1_csr.sv
      - 183
@@ -333,7 +333,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - swap_arms
      - data
      - top:csr_regs
-     - pending
+     - killed
 
 4. Results
 ==========
