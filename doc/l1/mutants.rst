@@ -45,10 +45,42 @@ Draw    Seed                        Units (control, data) and test
 3. Table
 ========
 
+3.1 Tests given after a run
+---------------------------
+
 L03 and L04 survived ``top:ops_each`` and were given the request intake's
-unit test, ``req``. A unit's rows join ``make
-mutants-check`` once its test passes on the unmutated RTL. The table below lists every row with the result of its last
-recorded run, and ``pending`` marks a row that has not been run.
+unit test, ``req``. L24 survived ``top:random``, whose memory model sends no
+acknowledge error on its default settings, and was given ``top:fill_error``,
+which reads the error count of each cause. ``top:protocol_errors`` kills it as
+well. A unit's rows join ``make mutants-check`` once its test passes on the
+unmutated RTL.
+
+3.2 Waived rows
+---------------
+
+A row whose fault changes no output is waived with its reason here, and
+``make mutants-check`` does not run it. L28 is the only waived row.
+
+L28 resets a record's accepted flag to one instead of zero. The flag is read
+only for a record that is valid or that the gather stage writes, and a record
+becomes either only when it is opened, which writes the flag in both designs.
+An accept that leaves for a record sets the flag in both designs as well.
+Until a record is first opened, its flag therefore reaches no output. The row
+survived ``resp`` and the whole top-level list of the RTL before the
+progress-hold change, in which only ``perf_miss_stream`` failed, as it then
+did without the fault. Its
+equivalence is proved with eqy from the reset state of each design, with the
+record control flops kept inside one partition that is proved by PDR.
+
+::
+
+   dv/tools/mutants --block l1 run L28
+   eqy -f -d build/eqy_l28 dv/l1/equiv/resp_l28.eqy
+
+3.3 Rows
+--------
+
+The table below lists every row with the result of its last recorded run.
 
 .. list-table::
    :name: mutant-table
@@ -183,7 +215,7 @@ recorded run, and ``pending`` marks a row that has not been run.
      - killed
    * - L14
      - rtl/l1/yws_l1_prt.sv
-     - 299
+     - 301
      - ``if (allocate_here) begin``
      - ``if (1'b1) begin``
      - enable_to_one
@@ -278,8 +310,8 @@ recorded run, and ``pending`` marks a row that has not been run.
      - ``error_d.cause = ack_protocol_error ? ERROR_ACK : ERROR_ACK_PROTOCOL;``
      - swap_arms
      - data
-     - top:random
-     - survived
+     - top:fill_error
+     - killed
    * - L25
      - rtl/l1/yws_l1_resp.sv
      - 194
