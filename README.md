@@ -128,8 +128,10 @@ Features:
   it.
 - Writeback records reserved for every load between C and T2, so a stalled
   writeback port never keeps a request from being accepted.
-- A resource hold that gives a rejected warp the next free entry, waiter or
-  way, which bounds its wait.
+- A progress hold that passes among the warps rejected for a resource in warp
+  order and keeps one entry, one waiter and one way of its set for the holder,
+  while other warps allocate from the rest, so every rejected warp completes
+  within the bound of the specification.
 - APB3 registers with identification, counters and an error log with its
   interrupt (`sw/yws_l1_regs.h`).
 
@@ -166,8 +168,8 @@ both blocks with Rumur (Debian package `rumur`). `make mutants` reruns every
 planted fault and records the results in the two tables. `make synth`
 synthesizes both variants and the L1 at full size (`SYNTH_TOPS` selects them)
 with the OpenROAD flow on ASAP7 at 2,200 ps and times them at the slow and fast
-corners, once as mapped and once after the flow's port buffering and
-`repair_design`, still unplaced.
+corners, as mapped, after the flow's port buffering and `repair_design`, and
+after its hold repair, still unplaced.
 
 `make pnr` lays out the block unit by unit at a reduced size of 4 warps and 2
 lanes, from the same `syn/config.mk` and `syn/constraints.sdc`. The whole
@@ -182,6 +184,15 @@ modules (allocation, units, bank arbiter, crossbar, dispatch, accept, credit
 and age matrix). Its units, dispatch, crossbar and bank arbiter carry far more
 port bits than their cells' perimeter holds, so their die side is set from the
 pin count, and they are placed for wire length only.
+
+The port delays of every layout are budgeted against its own clock tree. They
+are taken from a virtual clock, `clk_io`, that stands for the flops of the
+neighbouring blocks. Before clock tree synthesis both clocks are ideal. Once
+the tree is built, and before its hold repair, `syn/pre_cts.tcl` gives
+`clk_io` a source latency equal to the midpoint of the unit's own insertion
+delays, so the 5 % and 30 % port delays keep their share of the cycle against
+the flops they meet. The register file's macros are packed with narrow halos,
+because the detailed router's memory grows with the die.
 
 `make gls` synthesizes the single variant at 4 warps and 2 lanes with the
 flow's synthesis step and the same configuration (about 66,200 cells and 19
@@ -250,42 +261,46 @@ synthesis run times were taken with two other flows running on the machine.
 
 `make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps, slow
 corner WC for setup and fast corner BC for hold). Cells are counted after
-synthesis and in the final layout, without filler, tap and decap cells. The
-single units were laid out with two flow threads on the RTL before the
-register-file banks took over the request registers (commit `ff234af`). Of the
-units that change touched, the writeback and both register files were laid
-out again on commit `62d0bef` and the collector was not. The dual units were
-laid out on commit `844675c`, and their RTL is unchanged since. These runs had
-three flow threads each, with two other flows running. A dual
-unit whose parameters differ and that has no row was not run.
+synthesis and in the final layout, without filler, tap and decap cells. Each
+row names the commit it was laid out on. The rows of commits `ff234af`,
+`62d0bef` and `844675c` were laid out with port delays taken from the ideal
+clock, before the budget above, and the engine RTL they used is unchanged
+since `62d0bef` except for the collector, which was not laid out again. The
+rows of commits `9a20256` and `22ded62`, whose engine RTL is the same, use the
+budget and were run with two flow threads each, with three other flows
+running. A unit of either variant that has no
+row was not laid out under the budget in time for this README.
 
-| Unit                | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result |
-|---------------------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|--------|
-| Single, collector   | 28,122 / 27,889           | 0      | 4,023      | 54              | +348                 | +26                 | 0   | 0        | 97             | pass   |
-| Single, ibuf        | 8,661 / 10,152            | 0      | 1,325      | 40              | +331                 | +48                 | 0   | 0        | 43             | pass   |
-| Single, scoreboard  | 4,813 / 5,003             | 0      | 655        | 37              | +766                 | +39                 | 0   | 0        | 20             | pass   |
-| Single, stack       | 3,784 / 4,756             | 3      | 1,662      | 22              | +505                 | +10                 | 0   | 0        | 21             | pass   |
-| Single, sched       | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 15             | pass   |
-| Single, warp_ctrl   | 5,720 / 6,523             | 0      | 838        | 39              | +642                 | +42                 | 0   | 0        | 42             | pass   |
-| Single, writeback   | 10,237 / 10,676           | 0      | 1,322      | 37              | +203                 | +40                 | 0   | 0        | 59             | pass   |
-| Single, csr         | 2,520 / 3,015             | 0      | 373        | 40              | +240                 | +37                 | 0   | 0        | 13             | pass   |
-| Single, regfile     | 2,469 / none              | 16     |            | 18              |                      | -161 at CTS         |     |          |                | fail   |
-| Dual, ibuf          | 4,873 / 5,582             | 0      | 738        | 40              | +290                 | +46                 | 0   | 0        | 21             | pass   |
-| Dual, scoreboard    | 3,088 / 3,261             | 0      | 406        | 38              | +793                 | +46                 | 0   | 0        | 36             | pass   |
-| Dual, warp_ctrl     | 6,333 / 7,195             | 0      | 906        | 39              | +627                 | +42                 | 0   | 0        | 51             | pass   |
-| Dual, regfile       | 3,049 / none              | 16     |            | 18              |                      | -243 at CTS         |     |          |                | fail   |
-| Dual, oc_accept     | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 6              | pass   |
-| Dual, oc_credit     | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 4              | pass   |
-| Dual, age_matrix    | 933 / 1,225               | 0      | 136        | 42              | +578                 | +55                 | 0   | 0        | 7              | pass   |
-| Dual, oc_units      | 26,195 / none             | 0      |            | 4               |                      |                     |     |          | 58             | stopped |
+| Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
+|---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
+| Single, collector   | ff234af | 28,122 / 27,889           | 0      | 4,023      | 54              | +348                 | +26                 | 0   | 0        | 97             | pass    |
+| Single, ibuf        | ff234af | 8,661 / 10,152            | 0      | 1,325      | 40              | +331                 | +48                 | 0   | 0        | 43             | pass    |
+| Single, scoreboard  | ff234af | 4,813 / 5,003             | 0      | 655        | 37              | +766                 | +39                 | 0   | 0        | 20             | pass    |
+| Single, stack       | ff234af | 3,784 / 4,756             | 3      | 1,662      | 22              | +505                 | +10                 | 0   | 0        | 21             | pass    |
+| Single, sched       | ff234af | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 15             | pass    |
+| Single, warp_ctrl   | ff234af | 5,720 / 6,523             | 0      | 838        | 39              | +642                 | +42                 | 0   | 0        | 42             | pass    |
+| Single, writeback   | 62d0bef | 10,237 / 10,676           | 0      | 1,322      | 37              | +203                 | +40                 | 0   | 0        | 59             | pass    |
+| Single, csr         | ff234af | 2,520 / 3,015             | 0      | 373        | 40              | +240                 | +37                 | 0   | 0        | 13             | pass    |
+| Dual, ibuf          | 844675c | 4,873 / 5,582             | 0      | 738        | 40              | +290                 | +46                 | 0   | 0        | 21             | pass    |
+| Dual, scoreboard    | 844675c | 3,088 / 3,261             | 0      | 406        | 38              | +793                 | +46                 | 0   | 0        | 36             | pass    |
+| Dual, warp_ctrl     | 844675c | 6,333 / 7,195             | 0      | 906        | 39              | +627                 | +42                 | 0   | 0        | 51             | pass    |
+| Dual, oc_accept     | 844675c | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 6              | pass    |
+| Dual, oc_credit     | 844675c | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 4              | pass    |
+| Dual, age_matrix    | 844675c | 933 / 1,225               | 0      | 136        | 42              | +578                 | +55                 | 0   | 0        | 7              | pass    |
+| Single, regfile     | 22ded62 | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,092               | +2.7                | 0   | 0        | 49             | pass    |
+| Dual, sched         | 9a20256 | 1,322 / 1,787             | 0      | 176        | 16              | +235                 | +44                 | 0   | 0        | 21             | pass    |
+| Dual, stack         | 9a20256 | 3,054 / 3,375             | 3      | 1,521      | 21              | +603                 | +36                 | 0   | 0        | 88             | pass    |
+| Dual, csr           | 22ded62 | 2,996 / 3,494             | 0      | 437        | 39              | +98                  | +37                 | 0   | 0        | 35             | pass    |
+| Dual, oc_alloc      | 22ded62 | 973 / 1,331               | 0      | 132        | 45              | +227                 | +52                 | 0   | 0        | 10             | pass    |
+| Dual, oc_units      | 9a20256 | 26,195 / none             | 0      |            | 4               |                      | -28 at CTS          |     |          |                | fail    |
 
-No unit has negative total setup slack. Both register files fail in clock tree
-synthesis, where the hold repair stops at its buffer limit (see the known
-issues), so they have no routed figure. The dual collector's units module
-spent an hour in routability-driven global placement, reverting to its
-snapshot over 0.3 % of tiles at its pin-dense edges, and was stopped. The pin-bound
-modules have since been set to be placed for wire length only, and that
-configuration has not been run.
+No unit has negative total setup slack. The single register file, which
+failed clock tree synthesis twice with ideal-clock port delays, now routes
+with 154 hold buffers after the tree, whose insertion delays run from 163 to
+303 ps. The dual collector's units module fails clock tree synthesis. On its
+330 um pin-bound die the tree's insertion delays run from 384 to 872 ps, and
+the hold repair stopped at its buffer limit after 9,803 buffers with 4,846
+endpoints left, worst -28 ps.
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -296,10 +311,36 @@ specification on its fixed workloads (seed 1), and fail below them.
 | Conflict-free shared loads and stores (per cycle)   | at least 0.95     | 1.000    | `perf_shared`      |
 | Shared N-way conflicts, N = 1 to 32, passes         | exactly N         | N        | `perf_conflict`    |
 | Load hit latency, request to writeback (cycles)     | at most 8, stated | 8        | `perf_latency`     |
-| Streaming load misses, 100-cycle memory (lines per cycle) | at least 0.25 | 0.201  | `perf_miss_stream` |
+| Streaming load misses, 100-cycle memory (lines per cycle) | at least 0.25 | 0.279  | `perf_miss_stream` |
 
-The streaming-miss figure misses its target (see the known issues). The L1
-has not been synthesized yet.
+These figures were measured on commit `acbf261`. The streaming-miss figure was
+0.201 before the fill wait limit was cut from 4 to 2 cycles. With every cycle
+taken by a rejected all-bank load resent at once, each fill waited the full
+limit and was then written alone.
+
+The L1 was synthesized at full size by `make synth` on the RTL of commit
+`9a20256`, before the progress-hold change, with the flow and timing steps of
+the issue engine.
+
+| Figure                                          | L1                      |
+|-------------------------------------------------|-------------------------|
+| Cells, macros included                          | 522,138                 |
+| Area (um2), macros included                     | 87,512                  |
+| `fakeram7_256x32` macros, `fakeregfile_64x64` tiles | 64, 4               |
+| Worst setup slack, slow corner, mapped (ps)     | +392 (port to port), +668 between flops |
+| Worst setup slack, slow corner, repaired (ps)   | +232                    |
+| Total negative setup slack (ps)                 | 0                       |
+| Worst hold slack, fast corner (ps)              | -1.68                   |
+| Latches                                         | 0                       |
+| Synthesis run time (min)                        | 77                      |
+
+The worst setup path runs from the APB address to the read data, and the worst
+between flops from the writeback-record count through the coalescer's ready to
+the request queue's count. The coalescer loop has +1,287 ps and the T2
+decision +878 ps. The hold figure is that of the ideal clock, on waiter-record
+write-data pins that the T2 access register drives directly. That run came
+before `make synth` gained the flow's hold repair, and the L1 has not been
+synthesized since.
 
 `.ci/run` was started on a clean clone of commit `4907bb6` with an empty home
 directory, on a machine that was also running two layout flows and other
@@ -328,43 +369,41 @@ this README's change, and timed out here only beside the test builds.
 ## Known issues
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
-  pass `make pnr` on every unit of both variants. The register file has failed
-  twice. With its ports driving the macro pins it stopped in clock tree
-  synthesis with hold violations at 680 pins (single, worst -216 ps) and 672
-  (dual, -359 ps). Now that each bank registers its own requests it stops at
-  the same step, at the buffer limit of the hold repair, with 635 endpoints
-  left (single, worst -161 ps after 2,226 buffers) and 968 (dual, -243 ps after
-  2,491 buffers), at the bank's request flops. The cause is the same in both
-  runs. A unit's port delays are taken from the ideal clock, while the clock
-  tree of a die spread around 16 macros reaches its flops about 400 ps later.
-  The next step is a port-delay budget against an estimated clock latency, on
-  a virtual clock with `-source` latency, for every unit, after which every
-  unit must be laid out again.
-- The dual collector has been laid out only in part. Its accept, credit and
-  age-matrix modules pass, and its units module was stopped after an hour in
-  routability-driven global placement. Its allocation, bank arbiter, crossbar
-  and dispatch modules, the dual stack, scheduler, control registers and
-  writeback, and the single collector on the current RTL have not been run.
+  pass `make pnr` on every unit of both variants. With the port delays
+  budgeted against each unit's clock tree the single register file passes on
+  its third attempt. The dual collector's units module fails clock tree
+  synthesis on its second attempt, at the hold repair's buffer limit with
+  4,846 endpoints left (worst -28 ps), because its pin-bound die spreads the
+  tree's insertion delays over 488 ps. The dual register file, writeback, bank
+  arbiter and crossbar were still in layout when this README was written, and
+  the dual dispatch module has not been run.
+- Every unit laid out before the budget (the single units other than the
+  register file, and the dual ibuf, scoreboard, warp control, accept, credit
+  and age matrix) must be laid out again under it. The single collector has
+  not been laid out on the current RTL.
 - `make synth` of the dual variant leaves -1.7 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
-  flop now drives directly. The single variant keeps +1.7 ps there. Layout
-  repairs such paths after clock tree synthesis, but `make synth` does not.
-- The L1 misses its streaming-miss target, 0.201 lines per cycle against 0.25
-  (`perf_miss_stream`, first attempt). While a progress hold is active, an
-  entry that frees waits for the held warp's resend before it is allocated
-  again, and 3,509 of 6,011 requests are rejected resends. A hold that keeps
-  only the next free entry for its warp is the likely fix.
-- `perf_miss_stream` is the only L1 test listed as a known failure in
-  `dv/l1/tests/tests.list`, for the reason above.
-- The L1 progress hold bounds the wait of the warp that holds it. Another
-  rejected warp can in principle be passed over again, as the L1
-  specification states.
-- The L1 has no line and branch coverage, no formal proofs and no full-size
-  synthesis yet. Of its 30 planted faults, eight have been run and are killed:
-  L01 and L02 by `ops_each`, L03 and L04 by the request intake's unit test
-  after they survived `ops_each`, and L05 to L08 by the coalescer's unit test.
-  The other 22 rows are pending. Its data array and memory interface have no unit testbench of their
-  own and are tested at the top level only.
+  flop drives directly. The single variant keeps +1.7 ps there. `make synth`
+  now runs the flow's hold repair on the unplaced netlist as layout does after
+  clock tree synthesis, and neither variant has been synthesized with it yet.
+- The L1's per-warp progress bound is loose. Every waiting warp may hold for
+  up to `HOLD_LIMIT` cycles before a given warp's turn, so the specification
+  bounds a warp whose rejected lanes lie in one line at 49,248 cycles, and
+  `k` times that for `k` lines. The longest waits measured were 1,710 cycles
+  for 19 lines (`progress_flood`) and 1,018 cycles for one line
+  (`progress_rotation`).
+- The L1 pipeline protocol model has no progress hold. The hold is checked by
+  the tag unit's assertions, the lookup unit test and the top-level progress
+  tests only.
+- The L1's full-size synthesis predates the progress-hold change and the hold
+  repair of `make synth`, and leaves -1.68 ps of hold slack with the ideal
+  clock on waiter-record write-data pins.
+- The L1 has no line and branch coverage, no formal proofs and no layout yet.
+  All 30 of its planted faults have been run. 29 are killed, and L28 survives
+  and is waived with an equivalence proof (`doc/l1/mutants.rst`). The rows of
+  the tag unit and the PRT were run before the progress-hold change and are
+  run again by `make mutants-check`. Its data array and memory interface have
+  no unit testbench of their own and are tested at the top level only.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
   flow's port buffering and `repair_design`.
