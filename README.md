@@ -288,6 +288,7 @@ row was not laid out under the budget in time for this README.
 | Dual, oc_credit     | 844675c | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 4              | pass    |
 | Dual, age_matrix    | 844675c | 933 / 1,225               | 0      | 136        | 42              | +578                 | +55                 | 0   | 0        | 7              | pass    |
 | Single, regfile     | 22ded62 | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,092               | +2.7                | 0   | 0        | 49             | pass    |
+| Dual, regfile       | 22ded62 | 3,049 / 4,657             | 16     | 6,251      | 46              | +1,023               | -9.7                | 0   | 0        | 71             | fail    |
 | Dual, sched         | 9a20256 | 1,322 / 1,787             | 0      | 176        | 16              | +235                 | +44                 | 0   | 0        | 21             | pass    |
 | Dual, stack         | 9a20256 | 3,054 / 3,375             | 3      | 1,521      | 21              | +603                 | +36                 | 0   | 0        | 88             | pass    |
 | Dual, csr           | 22ded62 | 2,996 / 3,494             | 0      | 437        | 39              | +98                  | +37                 | 0   | 0        | 35             | pass    |
@@ -300,7 +301,10 @@ with 154 hold buffers after the tree, whose insertion delays run from 163 to
 303 ps. The dual collector's units module fails clock tree synthesis. On its
 330 um pin-bound die the tree's insertion delays run from 384 to 872 ps, and
 the hold repair stopped at its buffer limit after 9,803 buffers with 4,846
-endpoints left, worst -28 ps.
+endpoints left, worst -28 ps. The dual register file routes with no DRC
+violation, and after 99 hold buffers at the tree it keeps -9.7 ps of hold
+slack at BC after routing, on write-data pins of one macro that a bank flop
+drives directly.
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -370,17 +374,22 @@ this README's change, and timed out here only beside the test builds.
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
   pass `make pnr` on every unit of both variants. With the port delays
-  budgeted against each unit's clock tree the single register file passes on
-  its third attempt. The dual collector's units module fails clock tree
-  synthesis on its second attempt, at the hold repair's buffer limit with
-  4,846 endpoints left (worst -28 ps), because its pin-bound die spreads the
-  tree's insertion delays over 488 ps. The dual register file, writeback, bank
-  arbiter and crossbar were still in layout when this README was written, and
-  the dual dispatch module has not been run.
+  budgeted against each unit's clock tree, the single register file passes on
+  its third attempt. The dual register file routes with no DRC violation on
+  its third attempt but misses hold by 9.7 ps at BC after routing. A hold
+  margin at clock tree synthesis, for the routing that follows, is the likely
+  fix. The dual collector's units module fails clock tree synthesis on its
+  second attempt, at the hold repair's buffer limit with 4,846 endpoints left
+  (worst -28 ps), because its pin-bound die spreads the tree's insertion
+  delays over 488 ps. The dual writeback, bank arbiter and crossbar passed
+  clock tree synthesis and were stopped in their first detailed-routing pass,
+  with 768 to 1,433 violations in the part routed, to free the machine for
+  other runs. The dual dispatch module has not been run.
 - Every unit laid out before the budget (the single units other than the
   register file, and the dual ibuf, scoreboard, warp control, accept, credit
   and age matrix) must be laid out again under it. The single collector has
-  not been laid out on the current RTL.
+  not been laid out on the current RTL, and its run under the budget was
+  stopped in detailed routing with the others.
 - `make synth` of the dual variant leaves -1.7 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
   flop drives directly. The single variant keeps +1.7 ps there. `make synth`
