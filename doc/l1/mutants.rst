@@ -69,8 +69,11 @@ Until a record is first opened, its flag therefore reaches no output. The row
 survived ``resp`` and the whole top-level list of the RTL before the
 progress-hold change, in which only ``perf_miss_stream`` failed, as it then
 did without the fault. Its
-equivalence is proved with eqy from the reset state of each design, with the
-record control flops kept inside one partition that is proved by PDR.
+equivalence is proved with eqy from the reset state of each design. The record
+control flops are kept out of the cut points, so every partition that reads
+them holds them whole and is proved by PDR. The proof passes on all 997
+partitions, 317 of them by PDR. As a check of the setup, the same run with a
+leaving accept clearing the flag instead finds 317 partitions that differ.
 
 ::
 
@@ -347,7 +350,7 @@ The table below lists every row with the result of its last recorded run.
      - zero_to_one
      - control
      - resp
-     - survived
+     - waived
    * - L29
      - rtl/l1/yws_l1_csr.sv
      - 171
