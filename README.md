@@ -346,29 +346,25 @@ write-data pins that the T2 access register drives directly. That run came
 before `make synth` gained the flow's hold repair, and the L1 has not been
 synthesized since.
 
-`.ci/run` was started on a clean clone of commit `4907bb6` with an empty home
-directory, on a machine that was also running two layout flows and other
-builds, and with the proofs and planted faults run beside the other steps.
-It counted 298 passed and 2 failed in 52 minutes. That commit
-lacks a later correction to the expected FENCE wait of `fence_writes`, and on
-the README's commit the whole L1 top-level list was run again with `make`
-(72 passed, 0 failed, `perf_miss_stream` known). CI now runs the proofs and
-planted faults alone, after the other steps.
+`.ci/run` was started on a clean clone of commit `1fc57e9` with an empty home
+directory, on a machine that was also running layout flows and a full-size
+synthesis. Its first step passed in 42 minutes, and the coverage, planted
+fault and proof steps had not finished when this README was written. The
+later commits change documents only. The check mode of `make mutants-check`
+was also run on the L1 rows of the units that the progress-hold and fill-limit
+changes touched (L05 to L18), on that commit, and killed all 14.
 
 | Check                                             | Result                                        |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
-| `make test`, engine: 11 unit and 158 top-level    | 169 passed, 0 failed                          |
-| `make test`, L1: 7 unit and 73 top-level runs     | 77 passed, 1 failed (`fence_writes@2`), 2 known |
-| `make formal`, SymbiYosys proofs                  | 8 of 9 proved, `stack` cut off at 540 s       |
-| `make coverage`, lines                            | 100.0 % (350 of 350), target 90 %             |
-| `make coverage`, branches                         | 99.4 % (344 of 346), target 90 %              |
-| `make coverage`, cover points                     | 23 of 23 hit                                  |
-| `make mutants-check`, planted faults              | 35 killed (29 engine, 6 L1), M31 waived       |
+| `make test`, engine: 11 unit and 182 top-level    | 193 passed, 0 failed                          |
+| `make test`, L1: 7 unit and 89 top-level runs     | 96 passed, 0 failed                           |
+| L1 planted faults L01 to L30, one by one          | 29 killed, L28 waived                         |
 
-On the README's commit L03 and L04, killed by the request intake's unit test,
-join the check as well. The `stack` proof passed alone in earlier runs and in the register-file work of
-this README's change, and timed out here only beside the test builds.
+The previous full run, on commit `4907bb6`, gave lines 100.0 % (350 of 350),
+branches 99.4 % (344 of 346), 23 of 23 cover points, 8 of 9 proofs (`stack`
+cut off at 540 s beside the test builds, and proved alone) and 35 planted
+faults killed.
 
 ## Known issues
 
