@@ -363,6 +363,129 @@ module yws_l1_coalesce_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     head_go && head_last && (head_kind == ACCESS_GLOBAL) && (int'(passes_q) == NUM_LANES - 1));
 
+  c_fence_waits_writes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_co_valid_a && (head_kind == ACCESS_FENCE) && !head_go &&
+    (!mem_co_writes_idle_c || store_t1 || store_t2_q));
+
+  c_global_waits_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_co_valid_a && (head_kind == ACCESS_GLOBAL) && !head_go && !mem_co_slot_ok_c);
+
+  c_replay_waits_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    prt_co_replay_valid_c && !co_prt_replay_ready_c && !resp_co_record_ok_c);
+
+  c_fill_with_fence :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_go && head_go && (head_kind == ACCESS_FENCE));
+
+  // Shared conflict degree, one point per pass count
+  localparam int MAX_PASSES = 32;
+
+  logic [MAX_PASSES:1] shared_done_x;
+
+  for (genvar n = 1; n <= MAX_PASSES; n++) begin : g_shared_done
+    assign shared_done_x[n] = head_go && head_last && (head_kind == ACCESS_SHARED) &&
+        (int'(passes_q) == n - 1);
+  end
+
+  c_shared_conflict_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[1]);
+
+  c_shared_conflict_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[2]);
+
+  c_shared_conflict_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[3]);
+
+  c_shared_conflict_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[4]);
+
+  c_shared_conflict_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[5]);
+
+  c_shared_conflict_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[6]);
+
+  c_shared_conflict_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[7]);
+
+  c_shared_conflict_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[8]);
+
+  c_shared_conflict_9 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[9]);
+
+  c_shared_conflict_10 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[10]);
+
+  c_shared_conflict_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[11]);
+
+  c_shared_conflict_12 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[12]);
+
+  c_shared_conflict_13 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[13]);
+
+  c_shared_conflict_14 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[14]);
+
+  c_shared_conflict_15 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[15]);
+
+  c_shared_conflict_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[16]);
+
+  c_shared_conflict_17 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[17]);
+
+  c_shared_conflict_18 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[18]);
+
+  c_shared_conflict_19 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[19]);
+
+  c_shared_conflict_20 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[20]);
+
+  c_shared_conflict_21 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[21]);
+
+  c_shared_conflict_22 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[22]);
+
+  c_shared_conflict_23 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[23]);
+
+  c_shared_conflict_24 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[24]);
+
+  c_shared_conflict_25 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[25]);
+
+  c_shared_conflict_26 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[26]);
+
+  c_shared_conflict_27 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[27]);
+
+  c_shared_conflict_28 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[28]);
+
+  c_shared_conflict_29 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[29]);
+
+  c_shared_conflict_30 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[30]);
+
+  c_shared_conflict_31 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[31]);
+
+  c_shared_conflict_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_done_x[32]);
+
 endmodule
 
 bind yws_l1_coalesce yws_l1_coalesce_chk u_chk (.*);

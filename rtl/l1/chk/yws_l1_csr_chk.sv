@@ -181,6 +181,40 @@ module yws_l1_csr_chk
     else $error("counter %0d did not step by its increment", i);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_error_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tag_csr_error_valid_t2 && tag_csr_error_t2.cause == ERROR_FILL);
+
+  c_error_fill_protocol :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tag_csr_error_valid_t2 && tag_csr_error_t2.cause == ERROR_FILL_PROTOCOL);
+
+  c_error_ack_protocol :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mem_csr_error_valid_m && mem_csr_error_m.cause == ERROR_ACK_PROTOCOL);
+
+  c_error_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mem_csr_error_valid_m && mem_csr_error_m.cause == ERROR_ACK);
+
+  c_errors_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+      {req_csr_error_valid_a, tag_csr_error_valid_t2, mem_csr_error_valid_m}
+  ) >= 2);
+
+  c_error_during_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) error_clear && error_any);
+
+  c_count_during_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) count_clear && increment != '0);
+
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && l1_apb_pslverr_x);
+
 endmodule
 
 bind yws_l1_csr yws_l1_csr_chk #(

@@ -176,6 +176,28 @@ module yws_l1_mem_chk
     mem_co_writes_idle_c == ((writes_q == '0) && !write_push))
   else $error("writes idle is %b with %0d writes outstanding", mem_co_writes_idle_c, writes_q);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_mem_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) req_full);
+
+  c_mem_req_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) l1_mem_req_valid_m && !mem_l1_req_ready_m);
+
+  c_fill_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_full && mem_l1_fill_valid_m);
+
+  c_fill_with_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_push && mem_l1_ack_valid_m);
+
+  c_write_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(writes_q) > WRITES_LIMIT);
+
+  c_ack_in_reset :
+  cover property (@(posedge clk) !rst_n && mem_l1_ack_valid_m);
+
 endmodule
 
 bind yws_l1_mem yws_l1_mem_chk u_chk (.*);

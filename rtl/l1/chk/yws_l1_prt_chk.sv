@@ -280,6 +280,57 @@ module yws_l1_prt_chk
   ))
   else $error("replay with X fields");
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  localparam logic [STATE_W-1:0] STATE_CLOSED = 2'd2;
+
+  logic replaying_x;
+  logic match_waiting_x;
+  logic match_complete_x;
+  logic live_any_x;
+  logic live_before_q;
+
+  assign replaying_x      = offer_valid_q || lkp_prt_replay_t2;
+  assign match_waiting_x  = pending_q[match_entry_t2] != '0;
+  assign match_complete_x =
+      (entry_requested_q[match_entry_t2] & ~entry_arrived_q[match_entry_t2]) == '0;
+  assign live_any_x       = int'(entry_free_count_q) != PRT_ENTRIES;
+
+  // Sampled without reset, so that the cycle before a reset can be seen
+  always_ff @(posedge clk) begin
+    live_before_q <= rst_n && live_any_x;
+  end
+
+  c_merge_during_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_prt_merge_t2 && replaying_x);
+
+  c_store_closes_fill_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tag_prt_close_t2 && match_waiting_x && !match_complete_x);
+
+  c_store_closes_replaying :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tag_prt_close_t2 && match_waiting_x && match_complete_x);
+
+  c_fill_closed_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    prt_lkp_fill_ok_t2 && entry_state_q[lkp_prt_fill_id_t2] == STATE_CLOSED);
+
+  c_entries_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_free_count_q == '0);
+
+  c_waiters_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) waiter_free_count_q == '0);
+
+  c_replay_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    prt_co_replay_valid_c && !co_prt_replay_ready_c);
+
+  c_reset_with_entries :
+  cover property (@(posedge clk) !rst_n && live_before_q);
+
 endmodule
 
 bind yws_l1_prt yws_l1_prt_chk u_chk (.*);

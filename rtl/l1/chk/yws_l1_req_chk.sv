@@ -202,6 +202,65 @@ module yws_l1_req_chk
   c_error_logged :
   cover property (@(posedge clk) disable iff (!rst_n) req_csr_error_valid_a);
 
+  // Lane errors at A2
+  logic checked_x;
+  logic store_x;
+
+  assign checked_x = yws_l1_req.out_load;
+  assign store_x   = (yws_l1_req.op == OP_ST) || (yws_l1_req.op == OP_ST_SHARED);
+
+  c_lane_misaligned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    checked_x && yws_l1_req.lane_misaligned != '0);
+
+  c_lane_outside :
+  cover property (@(posedge clk) disable iff (!rst_n) checked_x && yws_l1_req.lane_outside != '0);
+
+  c_lane_both_errors :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    checked_x && yws_l1_req.lane_misaligned != '0 && yws_l1_req.lane_outside != '0);
+
+  c_store_lane_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    checked_x && store_x && yws_l1_req.lane_error != '0);
+
+  c_opcode_undefined :
+  cover property (@(posedge clk) disable iff (!rst_n) checked_x && yws_l1_req.op == OP_INVALID);
+
+  // First cycles after reset
+  logic credit_seen_q;
+  logic credit_first_q;
+  logic window_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_seen_q  <= 1'b0;
+      credit_first_q <= 1'b0;
+      window_ready_q <= 1'b0;
+    end else begin
+      credit_seen_q  <= credit_seen_q || l1_ws_credit_q;
+      credit_first_q <= l1_ws_credit_q && !credit_seen_q;
+      window_ready_q <= l1_cta_window_ready_x;
+    end
+  end
+
+  c_request_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) ws_l1_req_valid_q && credit_first_q);
+
+  c_window_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cta_l1_window_valid_x && l1_cta_window_ready_x && !window_ready_q);
+
+  // Sampled without reset, so that the cycle before a reset can be seen
+  logic busy_before_q;
+
+  always_ff @(posedge clk) begin
+    busy_before_q <= rst_n && (!queue_empty || req_co_valid_a);
+  end
+
+  c_reset_with_requests :
+  cover property (@(posedge clk) !rst_n && busy_before_q);
+
 endmodule
 
 bind yws_l1_req yws_l1_req_chk u_chk (.*);

@@ -228,6 +228,27 @@ module yws_l1_resp_chk
     l1_ws_wb_valid_w |-> (record_valid_q[queue_head] && record_accepted_q[queue_head]))
   else $error("writeback of record %0d before its accept", queue_head);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  c_wb_stall_records_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    l1_ws_wb_valid_w && !ws_l1_wb_ready_w && record_valid_q == '1);
+
+  c_accept_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    l1_ws_accept_valid_a && !ws_l1_accept_ready_a);
+
+  c_accept_full :
+  cover property (@(posedge clk) disable iff (!rst_n) accept_full);
+
+  c_replay_joins_record :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_d1 && replay_match_d1 != '0);
+
+  c_replay_own_record :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_d1 && replay_match_d1 == '0);
+
 endmodule
 
 bind yws_l1_resp yws_l1_resp_chk u_chk (.*);

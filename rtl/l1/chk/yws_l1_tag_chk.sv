@@ -388,6 +388,50 @@ module yws_l1_tag_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     hold_active_q && int'(hold_count_q) == HOLD_LIMIT - 1 && !holder_done_x);
 
+  // Reject causes
+  logic rejected_x;
+
+  assign rejected_x = decided_x && (tag_lkp_reject_t2 != '0);
+
+  c_reject_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_ENTRY);
+
+  c_reject_waiter :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_WAITER);
+
+  c_reject_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_WAY);
+
+  c_reject_closed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_CLOSED);
+
+  c_reject_complete :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_COMPLETE);
+
+  c_reject_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_HELD);
+
+  c_reject_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rejected_x && tag_lkp_events_t2.reject_cause == REJECT_BYPASS);
+
+  // Allocation and merge
+  c_miss_tag_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tag_prt_allocate_t2 && tag_hit_t2 && view_valid_t2[hit_way_t2] != '0);
+
+  c_merge_reads :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_prt_merge_t2 && tag_prt_fetch_t2 != '0);
+
+  c_hold_other_allocates :
+  cover property (@(posedge clk) disable iff (!rst_n) other_x && tag_prt_allocate_t2);
+
 endmodule
 
 bind yws_l1_tag yws_l1_tag_chk u_chk (.*);
