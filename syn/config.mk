@@ -2,8 +2,8 @@
 # config.mk : flow configuration for the Yucay-WS tops and units on ASAP7
 # ============================================================================
 
-# FLOW_VARIANT selects the variant, either single or dual, and YWS_UNIT
-# one unit of it for a unit layout. Without YWS_UNIT the top is built.
+# FLOW_VARIANT selects the block, the single or dual variant or the L1, and
+# YWS_UNIT one unit of it for a unit layout. Without YWS_UNIT the top is built.
 ifeq ($(filter single dual l1,$(FLOW_VARIANT)),)
   $(error FLOW_VARIANT must be single, dual or l1, got '$(FLOW_VARIANT)')
 endif
@@ -11,9 +11,15 @@ endif
 YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
              oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
              age_matrix
+YWS_L1_UNITS := req coalesce lookup data mem resp csr
+ifeq ($(FLOW_VARIANT),l1)
+  YWS_BLOCK_UNITS := $(YWS_L1_UNITS)
+else
+  YWS_BLOCK_UNITS := $(YWS_UNITS)
+endif
 ifneq ($(YWS_UNIT),)
-  ifeq ($(filter $(YWS_UNITS),$(YWS_UNIT)),)
-    $(error YWS_UNIT must be one of $(YWS_UNITS), got '$(YWS_UNIT)')
+  ifeq ($(filter $(YWS_BLOCK_UNITS),$(YWS_UNIT)),)
+    $(error YWS_UNIT must be one of $(YWS_BLOCK_UNITS), got '$(YWS_UNIT)')
   endif
 endif
 
@@ -27,6 +33,8 @@ export PLATFORM           = asap7
 export DESIGN_NICKNAME    = yws
 ifeq ($(YWS_UNIT),)
   export DESIGN_NAME      = yws_$(FLOW_VARIANT)
+else ifeq ($(FLOW_VARIANT),l1)
+  export DESIGN_NAME      = yws_l1_$(YWS_UNIT)
 else
   export DESIGN_NAME      = yws_$(YWS_UNIT)
 endif
