@@ -9,21 +9,32 @@ set -euo pipefail
 main() {
 
 usage() {
-  echo "usage: syn/pnr.sh single|dual UNIT [run|report]" >&2
+  echo "usage: syn/pnr.sh single|dual|l1 UNIT [run|report|synth|floorplan]" >&2
   exit 2
 }
 
 variant=${1:-}
 unit=${2:-}
 mode=${3:-run}
-[[ $variant == single || $variant == dual ]] || usage
+[[ $variant == single || $variant == dual || $variant == l1 ]] || usage
 [[ -n $unit ]] || usage
-[[ $mode == run || $mode == report ]] || usage
+[[ $mode == run || $mode == report || $mode == synth || $mode == floorplan ]] || usage
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-warps=${YWS_NUM_WARPS:?set YWS_NUM_WARPS to the layout size}
-lanes=${YWS_NUM_LANES:?set YWS_NUM_LANES to the layout size}
+
+# The L1 has a lane count of its own and no warp count
+if [[ $variant == l1 ]]; then
+  warps=
+  lanes=${YWS_L1_NUM_LANES:?set YWS_L1_NUM_LANES to the L1 layout size}
+  top=yws_l1_$unit
+  size="$lanes lanes"
+else
+  warps=${YWS_NUM_WARPS:?set YWS_NUM_WARPS to the layout size}
+  lanes=${YWS_NUM_LANES:?set YWS_NUM_LANES to the layout size}
+  top=yws_$unit
+  size="$warps warps, $lanes lanes"
+fi
 pnr_home=${PNR_HOME:-$root/build/pnr}
 export TMPDIR=/tmp
 
@@ -32,7 +43,7 @@ result_file=
 fail() {
   echo "pnr $variant $unit: $*" >&2
   if [[ -n $result_file ]]; then
-    printf '%-22s  FAIL %s\n' "$variant yws_$unit" "$*" > "$result_file"
+    printf '%-22s  FAIL %s\n' "$variant $top" "$*" > "$result_file"
   fi
   exit 1
 }
@@ -50,7 +61,6 @@ flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
       FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-2}"
       YWS_NUM_WARPS="$warps" YWS_NUM_LANES="$lanes")
 
-top=yws_$unit
 work=$pnr_home/units/$variant/$unit
 flow+=(YWS_UNIT="$unit" WORK_HOME="$work")
 "${flow[@]}" -s print-DESIGN_NAME > /dev/null 2>&1 || fail "unknown unit $unit"
@@ -63,14 +73,65 @@ logs=$work/logs/asap7/yws/$variant
 # ============================================================================
 
 # The flow does not track its configuration, so every run starts afresh
-if [[ $mode == run ]]; then
+if [[ $mode != report ]]; then
   rm -rf "$work"
 fi
 mkdir -p "$work"
+
+# ============================================================================
+# Synthesis or floorplan only
+# ============================================================================
+
+# These modes stop the flow after its synthesis or floorplan step and write
+# their figures to early_result, never to result, so a summary of the layout
+# results still fails for a unit that was not laid out.
+if [[ $mode == synth || $mode == floorplan ]]; then
+  result_file=$work/early_result
+  echo "pnr $variant $unit: $size, $mode only, log in $work/flow.log"
+  start=$SECONDS
+  status=0
+  "${flow[@]}" "$mode" > "$work/flow.log" 2>&1 || status=$?
+  echo "$((SECONDS - start))" > "$work/wall_seconds"
+  if ((status != 0)); then
+    tail -40 "$work/flow.log"
+    fail "flow $mode step failed, see $work/flow.log"
+  fi
+  early_args=(--variant "$variant" --top "$top" --size "$size" --mode "$mode"
+              --synth-stat "$reports/synth_stat.txt" --wall "$work/wall_seconds"
+              --result "$result_file")
+  if [[ $mode == floorplan ]]; then
+    [[ -s $results/2_floorplan.odb ]] || fail "missing $results/2_floorplan.odb"
+    cat > "$work/floorplan.tcl" << EOF
+read_db $results/2_floorplan.odb
+set block [ord::get_db_block]
+set die [\$block getDieArea]
+puts "== floorplan"
+puts "die [ord::dbu_to_microns [\$die dx]] [ord::dbu_to_microns [\$die dy]]"
+report_design_area
+set macros 0
+set unplaced 0
+foreach inst [\$block getInsts] {
+  if { [[\$inst getMaster] isBlock] } {
+    incr macros
+    if { ![\$inst isPlaced] } { incr unplaced }
+  }
+}
+puts "macros \$macros"
+puts "unplaced \$unplaced"
+puts "== end"
+EOF
+    openroad -no_splash -no_init -exit "$work/floorplan.tcl" > "$work/floorplan.log" 2>&1 \
+      || fail "floorplan check failed, see $work/floorplan.log"
+    early_args+=(--floorplan "$work/floorplan.log")
+  fi
+  python3 "$root/syn/pnr_report.py" early "${early_args[@]}"
+  exit $?
+fi
+
 result_file=$work/result
 rm -f "$result_file"
 if [[ $mode == run ]]; then
-  echo "pnr $variant $unit: $warps warps, $lanes lanes, log in $work/flow.log"
+  echo "pnr $variant $unit: $size, log in $work/flow.log"
   start=$SECONDS
   status=0
   "${flow[@]}" > "$work/flow.log" 2>&1 || status=$?
@@ -186,7 +247,7 @@ fi
 # ============================================================================
 
 python3 "$root/syn/pnr_report.py" \
-  --variant "$variant" --top "$top" --warps "$warps" --lanes "$lanes" \
+  --variant "$variant" --top "$top" --size "$size" \
   --sta "$sta_log" --sdc "$results/6_final.sdc" --synth-stat "$reports/synth_stat.txt" \
   --route-log "$logs/5_2_route.log" --logs "$logs" --wall "$work/wall_seconds" \
   --paths "$paths" --details "$work/report.txt" --result "$work/result"

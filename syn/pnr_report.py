@@ -268,7 +268,7 @@ def judge(args):
 
     rows = [
         ("Unit", f"{args.top}, {args.variant} variant"),
-        ("Size", f"{args.warps} warps, {args.lanes} lanes"),
+        ("Size", args.size),
         ("Cells after synthesis", f"{synth_cells}"),
         ("Cells after layout", f"{sta['cells']} ({sta['macros']} macros)"),
         ("Area (um2)", f"{sta['area']:.0f}"),
@@ -302,6 +302,125 @@ def judge(args):
     return line, not problems
 
 
+# ============================================================================
+# Synthesis and floorplan only
+# ============================================================================
+
+EARLY_COLUMNS = (
+    ("Unit", 22), ("Size", 17), ("Step", 9), ("Cells synth", 11), ("Macros", 24),
+    ("Die um", 13), ("Util %", 6), ("Time min", 8), ("Result", 0),
+)
+
+
+def early_row(values):
+    return "  ".join(f"{value:<{width}}" if width else f"{value}"
+                     for value, (_, width) in zip(values, EARLY_COLUMNS))
+
+
+def read_synth_macros(path, top):
+    """Macro masters and their counts, submodules included."""
+    blocks = {}
+    name = None
+    for line in Path(path).read_text().splitlines():
+        match = re.fullmatch(r"=== (.+) ===", line.strip())
+        if match:
+            name = match.group(1)
+            blocks[name] = []
+        elif name is not None:
+            blocks[name].append(line.split())
+    rows = blocks.get("design hierarchy", blocks.get(top))
+    if rows is None:
+        raise ReportError(f"no cell list for {top} in {path}")
+    return {words[-1]: int(words[0]) for words in rows
+            if len(words) >= 2 and words[0].isdigit() and words[-1].startswith("fake")}
+
+
+def read_floorplan(path):
+    text = Path(path).read_text()
+    found = sections(text)
+    if "end" not in found:
+        raise ReportError(f"{path} stops before its last section")
+    result = {}
+    for line in need(found, "floorplan"):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "die" and len(words) == 3:
+            result["die"] = (parse_number(words[1], "die width"), parse_number(words[2], "die height"))
+        elif words[0] in ("macros", "unplaced") and len(words) == 2:
+            result[words[0]] = int(parse_number(words[1], words[0]))
+        else:
+            match = re.fullmatch(r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.", line.strip())
+            if not match:
+                raise ReportError(f"cannot parse floorplan line '{line}'")
+            result["utilization"] = float(match.group(2))
+    for key in ("die", "macros", "unplaced", "utilization"):
+        if key not in result:
+            raise ReportError(f"{key} missing in {path}")
+    return result
+
+
+def early(argv):
+    parser = argparse.ArgumentParser(prog="pnr_report.py early")
+    for name in ("variant", "top", "size", "mode", "synth-stat", "wall", "result"):
+        parser.add_argument(f"--{name}", required=True)
+    parser.add_argument("--floorplan")
+    args = parser.parse_args(argv)
+
+    name = f"{args.variant} {args.top}"
+    try:
+        for path in (args.synth_stat, args.wall):
+            if not Path(path).is_file() or Path(path).stat().st_size == 0:
+                raise ReportError(f"missing report {path}")
+        cells = read_synth_cells(args.synth_stat, args.top)
+        macros = read_synth_macros(args.synth_stat, args.top)
+        wall = parse_number(Path(args.wall).read_text().strip(), "wall time")
+        macro_text = ", ".join(f"{count} {master}" for master, count in sorted(macros.items())) or "0"
+        die, utilization, verdict = "-", "-", "PASS"
+        if args.mode == "floorplan":
+            if not args.floorplan:
+                raise ReportError("no floorplan report given")
+            floorplan = read_floorplan(args.floorplan)
+            die = f"{floorplan['die'][0]:.0f} x {floorplan['die'][1]:.0f}"
+            utilization = f"{floorplan['utilization']:.1f}"
+            if floorplan["macros"] != sum(macros.values()):
+                verdict = (f"FAIL {floorplan['macros']} macros in the floorplan, "
+                           f"{sum(macros.values())} after synthesis")
+            elif floorplan["unplaced"]:
+                verdict = f"FAIL {floorplan['unplaced']} macros unplaced"
+        line = early_row([name, args.size, args.mode, cells, macro_text, die, utilization,
+                          f"{wall / 60:.1f}", verdict])
+        passed = verdict == "PASS"
+    except ReportError as error:
+        line = early_row([name] + ["-"] * (len(EARLY_COLUMNS) - 2) + [f"FAIL pnr_report: {error}"])
+        passed = False
+    Path(args.result).write_text(line + "\n")
+    print(line)
+    return 0 if passed else 1
+
+
+def early_summary(results):
+    """One line per unit after synthesis or floorplan, a missing result is a failure."""
+    lines = []
+    passed = 0
+    for path in results:
+        path = Path(path)
+        text = path.read_text().strip() if path.is_file() else ""
+        if len(text.splitlines()) != 1 or re.search(r"\s(PASS|FAIL)\b", text) is None:
+            name = f"{path.parent.parent.name} {path.parent.name}"
+            lines.append(early_row([name] + ["-"] * (len(EARLY_COLUMNS) - 2)
+                                   + [f"FAIL no result in {path}"]))
+            continue
+        lines.append(text)
+        if re.search(r"\sPASS$", text):
+            passed += 1
+    print(early_row([name for name, _ in EARLY_COLUMNS]))
+    print("\n".join(lines))
+    verdict = "PASS" if passed == len(results) and results else "FAIL"
+    print(f"pnr: {passed} of {len(results)} units passed their early step, {verdict}")
+    return 0 if verdict == "PASS" else 1
+
+
 def summary(results):
     """One line per unit, a missing result is a failure."""
     lines = []
@@ -328,9 +447,13 @@ def summary(results):
 def main():
     if len(sys.argv) > 1 and sys.argv[1] == "summary":
         return summary(sys.argv[2:])
+    if len(sys.argv) > 1 and sys.argv[1] == "early-summary":
+        return early_summary(sys.argv[2:])
+    if len(sys.argv) > 1 and sys.argv[1] == "early":
+        return early(sys.argv[2:])
 
     parser = argparse.ArgumentParser()
-    for name in ("variant", "top", "warps", "lanes", "sta", "sdc", "synth-stat", "route-log",
+    for name in ("variant", "top", "size", "sta", "sdc", "synth-stat", "route-log",
                  "logs", "wall", "paths", "details", "result"):
         parser.add_argument(f"--{name}", required=True)
     args = parser.parse_args()
