@@ -215,24 +215,45 @@ PNR_DUAL_UNITS ?= ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
 PNR_CORES      ?= 2
 PNR_PARALLEL   ?= 2
 PNR_MODE       ?= run
-PNR_SIZE       := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES)
 PNR_HOME       := $(abspath $(BUILD))/pnr
-PNR_RUNS       := $(addprefix single/,$(PNR_UNITS)) $(addprefix dual/,$(PNR_DUAL_UNITS))
+
+# The L1 is laid out by its own units at a lane count of its own. At 4 lanes
+# the units whose size follows the lane count stay below 20,000 cells (the
+# request intake 17,421 and the coalescer 18,420), half of what routes here
+# beside other runs. The memory interface (76,788) and the lookup (78,413)
+# hold line-wide FIFOs and the tag array, which do not follow the lane count,
+# so they stay above that at any size and are laid out alone and last.
+PNR_L1_LANES   ?= 4
+PNR_L1_UNITS   ?= resp csr req coalesce data mem lookup
+
+# PNR_VARIANTS selects the blocks laid out, any of single, dual and l1
+PNR_VARIANTS   ?= single dual l1
+PNR_SIZE       := YWS_NUM_WARPS=$(PNR_WARPS) YWS_NUM_LANES=$(PNR_LANES) \
+                  YWS_L1_NUM_LANES=$(PNR_L1_LANES)
+PNR_RUNS       := $(if $(filter single,$(PNR_VARIANTS)),$(addprefix single/,$(PNR_UNITS))) \
+                  $(if $(filter dual,$(PNR_VARIANTS)),$(addprefix dual/,$(PNR_DUAL_UNITS))) \
+                  $(if $(filter l1,$(PNR_VARIANTS)),$(addprefix l1/,$(PNR_L1_UNITS)))
 
 # The collector's detailed routing takes about 8.5 GB, so it runs alone and
-# the other units PNR_PARALLEL at a time
-PNR_ALONE      ?= collector
+# the other units PNR_PARALLEL at a time. The L1's data array, on a die of
+# about 230 um, and its two units above 70,000 cells run alone as well.
+PNR_ALONE      ?= collector data mem lookup
 PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
 PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))
 PNR_UNIT_RUN    = $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) xargs -r -P $(1) -I {} \
                   bash -c 'syn/pnr.sh $${0%/*} $${0\#*/} $(PNR_MODE) || true' {}
 
-# PNR_MODE=report judges the existing unit layouts again without running the flow
+# PNR_MODE=report judges the existing unit layouts again without running the
+# flow, and PNR_MODE=synth or floorplan stops each unit after that step and
+# lists its cells and macros
+PNR_EARLY      := $(filter synth floorplan,$(PNR_MODE))
+
 .PHONY: pnr gls
 pnr:
 	@printf '%s\n' $(PNR_RUNS_ALONE) | $(call PNR_UNIT_RUN,1)
 	@printf '%s\n' $(PNR_RUNS_PAIRS) | $(call PNR_UNIT_RUN,$(PNR_PARALLEL))
-	@python3 syn/pnr_report.py summary $(addprefix $(PNR_HOME)/units/,$(addsuffix /result,$(PNR_RUNS)))
+	@python3 syn/pnr_report.py $(if $(PNR_EARLY),early-summary,summary) \
+	  $(addprefix $(PNR_HOME)/units/,$(addsuffix /$(if $(PNR_EARLY),early_result,result),$(PNR_RUNS)))
 
 # Gate-level runs synthesize their own netlist with the flow's synthesis step
 # and the layout configuration, so they need no layout run
