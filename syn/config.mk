@@ -147,6 +147,19 @@ ifeq ($(YWS_UNIT),stack)
   YWS_UTILIZATION         = 20
 endif
 
+# The L1's coalescer and lookup carry 3,668 and 5,627 port bits at 4 lanes,
+# most of them line-wide data that does not shrink with the lane count, and
+# need die sides of about 115 and 176 um at 8 pins per um of edge. At 35 %
+# their cells give 87 and 178 um, so they are spread to about 124 and 194 um.
+ifeq ($(FLOW_VARIANT),l1)
+  ifeq ($(YWS_UNIT),coalesce)
+    YWS_UTILIZATION       = 17
+  endif
+  ifeq ($(YWS_UNIT),lookup)
+    YWS_UTILIZATION       = 30
+  endif
+endif
+
 # The dual collector is laid out module by module. Its units, dispatch,
 # crossbar and bank arbiter carry 10,322, 6,318, 3,968 and 1,274 port bits
 # at this size, far more than their cells' perimeter holds, so their die
