@@ -200,6 +200,17 @@ ifeq ($(YWS_UNIT),regfile)
   export MACRO_BLOCKAGE_HALO = 1
 endif
 
+# The L1 data array's 64 macros take 22,470 um2 before their halos. They are
+# packed as the register file's are, for the same reason, and with the narrow
+# halos take 68 % of the 231 um core that 45 % gives.
+ifeq ($(FLOW_VARIANT),l1)
+  ifeq ($(YWS_UNIT),data)
+    YWS_UTILIZATION          = 45
+    export MACRO_PLACE_HALO    = 2 2
+    export MACRO_BLOCKAGE_HALO = 1
+  endif
+endif
+
 # Placement buffers macro pins from on top of macros that stand at the core
 # edge, so the nearest free row can be about 30 um away. The legalizer's
 # default search stops short of that.
