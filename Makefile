@@ -222,7 +222,8 @@ PNR_HOME       := $(abspath $(BUILD))/pnr
 # request intake 17,421 and the coalescer 18,420), half of what routes here
 # beside other runs. The memory interface (76,788) and the lookup (78,413)
 # hold line-wide FIFOs and the tag array, which do not follow the lane count,
-# so they stay above that at any size and are laid out alone and last.
+# so they stay above that at any size. The units are listed from the
+# smallest expected layout up.
 PNR_L1_LANES   ?= 4
 PNR_L1_UNITS   ?= resp csr req coalesce data mem lookup
 
@@ -236,7 +237,7 @@ PNR_RUNS       := $(if $(filter single,$(PNR_VARIANTS)),$(addprefix single/,$(PN
 
 # The collector's detailed routing takes about 8.5 GB, so it runs alone and
 # the other units PNR_PARALLEL at a time. The L1's data array, on a die of
-# about 230 um, and its two units above 70,000 cells run alone as well.
+# 233 um, and its two units above 70,000 cells run alone as well.
 PNR_ALONE      ?= collector data mem lookup
 PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
 PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))
