@@ -2,8 +2,8 @@
 # config.mk : flow configuration for the Yucay-WS tops and units on ASAP7
 # ============================================================================
 
-# FLOW_VARIANT selects the variant, either single or dual, and YWS_UNIT
-# one unit of it for a unit layout. Without YWS_UNIT the top is built.
+# FLOW_VARIANT selects the block, the single or dual variant or the L1, and
+# YWS_UNIT one unit of it for a unit layout. Without YWS_UNIT the top is built.
 ifeq ($(filter single dual l1,$(FLOW_VARIANT)),)
   $(error FLOW_VARIANT must be single, dual or l1, got '$(FLOW_VARIANT)')
 endif
@@ -11,9 +11,15 @@ endif
 YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
              oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
              age_matrix
+YWS_L1_UNITS := req coalesce lookup data mem resp csr
+ifeq ($(FLOW_VARIANT),l1)
+  YWS_BLOCK_UNITS := $(YWS_L1_UNITS)
+else
+  YWS_BLOCK_UNITS := $(YWS_UNITS)
+endif
 ifneq ($(YWS_UNIT),)
-  ifeq ($(filter $(YWS_UNITS),$(YWS_UNIT)),)
-    $(error YWS_UNIT must be one of $(YWS_UNITS), got '$(YWS_UNIT)')
+  ifeq ($(filter $(YWS_BLOCK_UNITS),$(YWS_UNIT)),)
+    $(error YWS_UNIT must be one of $(YWS_BLOCK_UNITS), got '$(YWS_UNIT)')
   endif
 endif
 
@@ -27,6 +33,8 @@ export PLATFORM           = asap7
 export DESIGN_NICKNAME    = yws
 ifeq ($(YWS_UNIT),)
   export DESIGN_NAME      = yws_$(FLOW_VARIANT)
+else ifeq ($(FLOW_VARIANT),l1)
+  export DESIGN_NAME      = yws_l1_$(YWS_UNIT)
 else
   export DESIGN_NAME      = yws_$(YWS_UNIT)
 endif
@@ -139,6 +147,19 @@ ifeq ($(YWS_UNIT),stack)
   YWS_UTILIZATION         = 20
 endif
 
+# The L1's coalescer and lookup carry 3,668 and 5,627 port bits at 4 lanes,
+# most of them line-wide data that does not shrink with the lane count, and
+# need die sides of about 115 and 176 um at 8 pins per um of edge. At 35 %
+# their cells give 87 and 178 um, so they are spread to about 124 and 194 um.
+ifeq ($(FLOW_VARIANT),l1)
+  ifeq ($(YWS_UNIT),coalesce)
+    YWS_UTILIZATION       = 17
+  endif
+  ifeq ($(YWS_UNIT),lookup)
+    YWS_UTILIZATION       = 30
+  endif
+endif
+
 # The dual collector is laid out module by module. Its units, dispatch,
 # crossbar and bank arbiter carry 10,322, 6,318, 3,968 and 1,274 port bits
 # at this size, far more than their cells' perimeter holds, so their die
@@ -177,6 +198,17 @@ ifeq ($(YWS_UNIT),regfile)
   YWS_UTILIZATION          = 45
   export MACRO_PLACE_HALO    = 2 2
   export MACRO_BLOCKAGE_HALO = 1
+endif
+
+# The L1 data array's 64 macros take 22,470 um2 before their halos. They are
+# packed as the register file's are, for the same reason, and with the narrow
+# halos take 68 % of the 231 um core that 45 % gives.
+ifeq ($(FLOW_VARIANT),l1)
+  ifeq ($(YWS_UNIT),data)
+    YWS_UTILIZATION          = 45
+    export MACRO_PLACE_HALO    = 2 2
+    export MACRO_BLOCKAGE_HALO = 1
+  endif
 endif
 
 # Placement buffers macro pins from on top of macros that stand at the core
