@@ -10,6 +10,7 @@ module yws_l1_mem_chk
 
     // Unit ports
     input logic        tag_mem_req_valid_t2,
+    input l1_mem_req_t tag_mem_req_t2,
     input logic        tag_mem_slot_return_t2,
     input logic        mem_co_slot_ok_c,
     input logic        co_mem_slot_take_c,
@@ -31,7 +32,8 @@ module yws_l1_mem_chk
     input logic write_push,
     input logic fill_push,
     input logic fill_empty,
-    input logic fill_full
+    input logic fill_full,
+    input logic [$clog2(MEM_DEPTH+1)-1:0] slot_claimed_q
 );
 
   localparam int COUNT_W = 16;
@@ -137,6 +139,98 @@ module yws_l1_mem_chk
       {l1_mem_req_m.write, l1_mem_req_m.line}
   ))
   else $error("memory request with X fields");
+
+  // ==========================================================================
+  // Counts and request order
+  // ==========================================================================
+
+  localparam int PTR_W = $clog2(MEM_DEPTH);
+
+  // Requests in push order, compared with the port as they leave
+  l1_mem_req_t [MEM_DEPTH-1:0] order_q;
+  logic        [    PTR_W-1:0] order_head_q;
+  logic        [    PTR_W-1:0] order_tail_q;
+  logic        [    PTR_W-1:0] pointer_gap;
+  logic                        order_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+    end else begin
+      if (req_push) begin
+        order_tail_q <= order_tail_q + 1'b1;
+      end
+      if (req_pop) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_push) begin
+      order_q[order_tail_q] <= tag_mem_req_t2;
+    end
+  end
+
+  assign pointer_gap = yws_l1_mem.u_req_fifo.write_ptr_q - yws_l1_mem.u_req_fifo.read_ptr_q;
+
+  // Every request held sits in the FIFO at its place
+  always_comb begin
+    order_moved = 1'b0;
+    for (int i = 0; i < MEM_DEPTH; i++) begin
+      if (i < int'(entries_q)) begin
+        order_moved |= yws_l1_mem.u_req_fifo.entry_q[yws_l1_mem.u_req_fifo.read_ptr_q + PTR_W'(i)]
+            != order_q[order_head_q + PTR_W'(i)];
+      end
+    end
+  end
+
+  a_fv_mem_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(yws_l1_mem.u_req_fifo.count_q) == int'(entries_q))
+  else $error("memory FIFO holds %0d requests, %0d pushed and not popped",
+              yws_l1_mem.u_req_fifo.count_q, entries_q);
+
+  a_fv_mem_slot_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(slot_claimed_q) == (int'(entries_q) + int'(reserved_q)))
+  else $error("slot count %0d with %0d entries and %0d reserved", slot_claimed_q, entries_q,
+              reserved_q);
+
+  a_fv_mem_slot_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(entries_q) + int'(reserved_q)) <= MEM_DEPTH)
+  else $error("%0d slots claimed", int'(entries_q) + int'(reserved_q));
+
+  a_fv_mem_writes_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(yws_l1_mem.writes_q) == int'(writes_q))
+  else $error("write count %0d with %0d writes outstanding", yws_l1_mem.writes_q, writes_q);
+
+  a_fv_mem_writes_max :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(writes_q) <= WRITES_MAX)
+  else $error("%0d writes outstanding", writes_q);
+
+  a_fv_mem_writes_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(writes_q) + int'(reserved_q)) <= WRITES_MAX)
+  else $error("%0d writes outstanding and %0d slots reserved", writes_q, reserved_q);
+
+  a_fv_mem_pointer_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_gap == PTR_W'(entries_q))
+  else $error("memory FIFO pointers %0d apart with %0d entries", pointer_gap, entries_q);
+
+  a_fv_mem_tracked_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (entries_q != '0) == !req_empty)
+  else $error("memory FIFO empty flag differs from the requests held");
+
+  a_fv_mem_tracked_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_moved)
+  else $error("memory FIFO entry differs from the request pushed there");
+
+  a_fv_mem_order :
+  assert property (@(posedge clk) disable iff (!rst_n) req_pop |-> (l1_mem_req_m == order_q[order_head_q]))
+  else $error("memory request left out of push order");
 
   // ==========================================================================
   // Fill buffer
