@@ -135,6 +135,7 @@ module yws_fv_l1_mem
   l1_mem_req_t        tracked_req_q;
   logic [  PTR_W-1:0] tracked_slot;
   logic [  PTR_W-1:0] pointer_gap;
+  logic               tracked_moved;
 
   assign ahead_now  = COUNT_W'(entries_q) - COUNT_W'(pop);
   assign track_push = push && track_start && !tracked_q;
@@ -156,10 +157,9 @@ module yws_fv_l1_mem
   end
 
   assign tracked_slot = dut.u_req_fifo.read_ptr_q + PTR_W'(ahead_q);
+  assign pointer_gap  = dut.u_req_fifo.write_ptr_q - dut.u_req_fifo.read_ptr_q;
 
-  // The FIFO entry that holds the tracked request, compared slot by slot
-  logic tracked_moved;
-
+  // The slot of the tracked request, compared entry by entry
   always_comb begin
     tracked_moved = 1'b0;
     for (int i = 0; i < MEM_DEPTH; i++) begin
@@ -167,7 +167,6 @@ module yws_fv_l1_mem
           (dut.u_req_fifo.entry_q[i] != tracked_req_q);
     end
   end
-  assign pointer_gap  = dut.u_req_fifo.write_ptr_q - dut.u_req_fifo.read_ptr_q;
 `endif
 
   // ==========================================================================

@@ -244,29 +244,28 @@ module yws_fv_l1_resp
     watch <= watch;
   end
 
-  logic           watch_open;
-  logic           watch_open_request;
-  logic           watch_release;
-  logic           watch_empty;
-  logic           watch_free;
-  logic           watch_pop;
-  logic           watch_owner_last;
-  logic           watch_accept_push;
-  logic           watch_accept_pop;
-  logic           watch_done;
-  logic           watch_accepted;
-  logic           watch_valid_q;
-  logic           watch_owned_q;
-  logic           watch_last_d2_q;
-  logic           watch_done_q;
-  logic           watch_waiting_q;
+  logic              watch_open;
+  logic              watch_open_request;
+  logic              watch_release;
+  logic              watch_empty;
+  logic              watch_free;
+  logic              watch_pop;
+  logic              watch_owner_last;
+  logic              watch_accept_pop;
+  logic              watch_done;
+  logic              watch_accepted;
+  logic              watch_valid_q;
+  logic              watch_owned_q;
+  logic              watch_last_d2_q;
+  logic              watch_done_q;
+  logic              watch_waiting_q;
   logic [HELD_W-1:0] watch_ahead_q;
-  logic           watch_accepted_q;
-  logic           watch_released_q;
-  logic           watch_queued_q;
-  warp_t          watch_warp_q;
-  tag_t           watch_tag_q;
-  dst_t           watch_dst_q;
+  logic              watch_accepted_q;
+  logic              watch_released_q;
+  logic              watch_queued_q;
+  warp_t             watch_warp_q;
+  tag_t              watch_tag_q;
+  dst_t              watch_dst_q;
 
   assign watch_open    = dut.open_d1[watch];
   assign watch_release = dut.release_accept_d2[watch] || dut.release_data_d2[watch];
@@ -278,7 +277,6 @@ module yws_fv_l1_resp
   // command, and that accept leaves after those ahead of it
   assign watch_open_request = watch_open && !replay;
   assign watch_owner_last   = request_last && (watch_owned_q || watch_open_request);
-  assign watch_accept_push  = watch_owner_last;
   assign watch_accept_pop   = watch_waiting_q && accept_pop && (watch_ahead_q == '0);
 
   // Data is in from D2 of the last command, acceptance from the accept pop
@@ -324,7 +322,7 @@ module yws_fv_l1_resp
           watch_queued_q <= 1'b0;
         end
       end
-      if (watch_accept_push) begin
+      if (watch_owner_last) begin
         watch_waiting_q <= 1'b1;
         watch_ahead_q   <= ahead_now;
       end else if (watch_waiting_q && accept_pop) begin
