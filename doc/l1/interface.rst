@@ -111,9 +111,12 @@ is a protocol violation, and the behaviour of the block is then undefined.
 
 ``tag`` and ``dst`` are not interpreted. A warp may send a load with a tag that
 an earlier load of the same warp still owes writebacks for only when both carry
-the same ``dst`` and their masks are disjoint. This is the case when the issue
-engine sends the rejected lanes of a load again, and the block may then write
-lanes of both back in one transfer.
+the same ``dst``, their masks are disjoint and the accept response of the
+earlier load has been taken. This is the case when the issue engine sends the
+rejected lanes of a load again, and the block may then write lanes of both back
+in one transfer. A load sent with that tag before the earlier accept is taken
+is a protocol violation, because a replay could then match the writeback
+records of both loads.
 
 2.3 Accept
 ----------
