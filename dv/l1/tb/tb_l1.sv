@@ -372,6 +372,7 @@ module tb_l1;
   `include "yws_l1_directed.svh"
   `include "yws_l1_random.svh"
   `include "yws_l1_rules.svh"
+  `include "yws_l1_closure.svh"
 
   task automatic end_test();
     wait_idle(END_DRAIN);
@@ -420,6 +421,7 @@ module tb_l1;
     run_directed(test_name, found);
     if (!found) run_model_test(test_name, found);
     if (!found) run_rules(test_name, found);
+    if (!found) run_closure(test_name, found);
     if (!found) fail($sformatf("unknown test %s", test_name));
     end_test();
   end

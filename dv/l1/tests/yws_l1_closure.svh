@@ -1,0 +1,510 @@
+// ============================================================================
+// yws_l1_closure.svh : directed L1 tests of fill, hold and record limits
+// ============================================================================
+
+  localparam int CLOSURE_LATENCY = 20;
+  localparam int CLOSURE_SLOW = 1_000_000;
+
+  // ==========================================================================
+  // Fills beside a stream of accesses
+  // ==========================================================================
+
+  // Load of one access on a warm line, lanes spread over the given words
+  function automatic l1_req_t spread_load(int warp, int tag, addr_t line, int first, int words,
+                                          int rotate);
+    l1_req_t req;
+    req = new_request(warp, tag, OPCODE_LD, '1);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req.addr[lane] = line + addr_t'(4 * (first + (lane + rotate) % words));
+    end
+    return req;
+  endfunction
+
+  // Hit loads one per cycle from many warps, with misses mixed into the first
+  // half. In the first pass the hits use only the banks of sector 0 and the
+  // fills only those of sector 3, so every fill can go beside an access. In
+  // the second pass every access and every fill covers all 32 banks, so each
+  // fill waits out its limit and then takes a cycle alone.
+  task automatic test_fill_pair_force();
+    localparam int HIT_LINES = 16;
+    localparam int HIT_WARPS = 40;
+    localparam int ROUNDS = 6;
+    localparam int MISS_EVERY = 10;
+    addr_t   hit_line[HIT_LINES];
+    addr_t   miss_line;
+    l1_req_t req;
+    int      hits;
+    int      misses;
+    int      miss_words;
+    longint  fills_done;
+    longint  stream_end;
+    knobs_directed();
+    mem_latency_min = CLOSURE_LATENCY;
+    mem_latency_max = CLOSURE_LATENCY;
+    fill_reorder    = 0;
+
+    // Lines to hit
+    for (int line = 0; line < HIT_LINES; line++) begin
+      hit_line[line] = line_base(line, 120);
+      preload_line(hit_line[line]);
+      issue(strided(line % 8, 7, OPCODE_LD, hit_line[line], 4, '1));
+    end
+    wait_idle(DRAIN);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      clear_counters();
+      clear_counts();
+      hits       = 0;
+      misses     = 0;
+      miss_words = pass == 0 ? WORDS_PER_SECTOR : NUM_BANKS;
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        for (int warp = 1; warp <= HIT_WARPS; warp++) begin
+          if (pass == 0) req = spread_load(warp, round, hit_line[(warp + round) % HIT_LINES], 0,
+                                           WORDS_PER_SECTOR, warp);
+          else req = spread_load(warp, round, hit_line[(warp + round) % HIT_LINES], 0, NUM_BANKS,
+                                 warp + round);
+          issue(req);
+          hits++;
+
+          if (round < ROUNDS / 2 && warp % MISS_EVERY == 0) begin
+            miss_line = line_base(HIT_LINES + misses % 16, 121 + 2 * pass + misses / 16);
+            preload_line(miss_line);
+            issue(spread_load(HIT_WARPS + warp / MISS_EVERY, round, miss_line,
+                              NUM_BANKS - miss_words, miss_words, round));
+            misses++;
+          end
+        end
+      end
+
+      // Every fill is written while the stream still runs
+      wait_for("fills", DRAIN, count_fills, longint'(misses));
+      fills_done = cycle;
+      wait_accepted(DRAIN);
+      stream_end = last_request_cycle;
+      wait_idle(DRAIN);
+      $display("[%0d] pass %0d: %0d hits, %0d misses, last fill taken at %0d, last request at %0d",
+               cycle, pass, hits, misses, fills_done, stream_end);
+      if (fills_done >= stream_end) begin
+        error($sformatf("pass %0d: fills taken at %0d, after the access stream ended at %0d", pass,
+                        fills_done, stream_end));
+      end
+
+      check_reg("MEM_READS", ADDR_MEM_READS, 32'(misses));
+      check_reg("FILLS", ADDR_FILLS, 32'(misses));
+      check_reg("REPLAYS", ADDR_REPLAYS, 32'(misses));
+      check_reg("ACCESSES", ADDR_ACCESSES, 32'(hits + 2 * misses));
+      check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(misses * miss_words / WORDS_PER_SECTOR));
+      check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(hits * (pass == 0 ? 1 : SECTORS)));
+    end
+  endtask
+
+  // ==========================================================================
+  // Progress hold running out
+  // ==========================================================================
+
+  // The holder never resends, so the entry kept for it stays free until the
+  // hold limit. The other waiting warp resends at once and is refused until
+  // the hold passes to it.
+  task automatic test_hold_expire();
+    localparam int FILLER = 0;
+    localparam int HOLDER = 5;
+    localparam int OTHER = 9;
+    // Two round trips of the other warp's resend
+    localparam int RESEND_SLACK = 32;
+    l1_req_t req;
+    int      index;
+    int      other_rejects;
+    longint  holder_send;
+    longint  holder_accept;
+    longint  other_done;
+    longint  latest;
+    knobs_directed();
+    resend_delay[HOLDER] = CLOSURE_SLOW;
+
+    // Every entry taken, one line per set
+    req = new_request(FILLER, 0, OPCODE_LD, '1);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req.addr[lane] = line_base(lane, 110);
+      fill_hold_line[line_number(req.addr[lane])] = '1;
+    end
+    issue(req);
+    wait_accepted(DRAIN);
+    clear_counters();
+    clear_counts();
+
+    // Holder rejected for an entry, then the other warp
+    issue(strided(HOLDER, 0, OPCODE_LD, line_base(40, 111), 4, '1));
+    expect_reject("holder", HOLDER, 0, '1);
+    index         = find_accept(HOLDER, 0, 0);
+    holder_send   = accept_log[index].send_cycle;
+    holder_accept = accept_log[index].cycle;
+    issue(strided(OTHER, 0, OPCODE_LD, line_base(41, 111), 4, '1));
+    expect_reject("other warp", OTHER, 0, '1);
+
+    // One entry retires and is kept for the holder
+    fill_hold_line.delete(line_number(line_base(0, 110)));
+
+    index = -1;
+    while (index < 0) begin
+      if (cycle > holder_accept + 4 * longint'(HOLD_LIMIT)) begin
+        hang("other warp never took the entry kept for the holder");
+      end
+      @(posedge clk);
+      for (int entry = 0; entry < accept_log.size(); entry++) begin
+        if (int'(accept_log[entry].req.warp) == OTHER && accept_log[entry].accept.reject == '0) begin
+          index = entry;
+          break;
+        end
+      end
+    end
+    other_done    = accept_log[index].cycle;
+    other_rejects = 0;
+    for (int entry = 0; entry < index; entry++) begin
+      if (int'(accept_log[entry].req.warp) == OTHER) other_rejects++;
+    end
+    latest = holder_accept + 2 + longint'(HOLD_LIMIT) + 2 + longint'(RESEND_SLACK);
+    $display("[%0d] other warp accepted %0d cycles after the holder's request, %0d rejects", cycle,
+             other_done - holder_send, other_rejects);
+    if (other_done <= holder_send + longint'(HOLD_LIMIT)) begin
+      error($sformatf("other warp took the kept entry at %0d, holder sent at %0d, hold limit %0d",
+                      other_done, holder_send, HOLD_LIMIT));
+    end
+    if (other_done > latest) begin
+      error($sformatf("other warp accepted at %0d, hold passed to it by %0d at the latest",
+                      other_done, latest - longint'(RESEND_SLACK)));
+    end
+    if (other_rejects < 2) error("set-up: other warp was not refused while the hold ran");
+    check_reg_range("REJECTS[HELD]", reject_addr(REJECT_HELD), 1, 64'hFFFF_FFFF);
+    check_rejects(REJECT_ENTRY, 1, 1 << REJECT_HELD);
+
+    // Holder takes its turn again once the lines drain
+    resend_delay[HOLDER] = 0;
+    fill_hold_line.delete();
+    wait_idle(DRAIN);
+  endtask
+
+  // ==========================================================================
+  // Writeback port held until the records run out
+  // ==========================================================================
+
+  function automatic longint load_lanes_accepted();
+    longint lanes;
+    lanes = 0;
+    foreach (accept_log[index]) begin
+      if (is_load(accept_log[index].req.opcode)) begin
+        lanes += longint'(popcount(accept_log[index].req.mask & ~accept_log[index].accept.reject));
+      end
+    end
+    return lanes;
+  endfunction
+
+  // Hits, misses, two-line loads and shared loads in conflict pile up behind
+  // a writeback port held low until the block stops accepting. Fills still go
+  // in while the replays wait for records.
+  task automatic test_wb_stall_records();
+    localparam int WARPS = 24;
+    localparam int SHARED_WARP = 30;
+    localparam int STALL_QUIET = 200;
+    addr_t   warm[8];
+    addr_t   fresh;
+    l1_req_t req;
+    int      sent;
+    longint  accepted;
+    longint  fills_stalled;
+    knobs_directed();
+    for (int line = 0; line < 8; line++) begin
+      warm[line] = line_base(50 + line, 130);
+      preload_line(warm[line]);
+      issue(strided(line, 7, OPCODE_LD, warm[line], 4, '1));
+    end
+    set_window(warp_t'(SHARED_WARP), 20, 8);
+    shared_fill(SHARED_WARP, 0, 256);
+    wait_idle(DRAIN);
+    clear_counts();
+
+    // Four shapes of load with the port held
+    wb_ready_hold_low = 1;
+    sent = 0;
+    for (int warp = 0; warp < WARPS; warp++) begin
+      case (warp % 4)
+        0: begin
+          fresh = line_base(warp, 131);
+          preload_line(fresh);
+          req = strided(warp, 0, OPCODE_LD, fresh, 4, '1);
+        end
+        1: req = spread_load(warp, 0, warm[warp % 8], 0, NUM_BANKS, warp);
+        2: begin
+          req = spread_load(warp, 0, warm[warp % 8], 0, NUM_BANKS, warp);
+          for (int lane = NUM_LANES / 2; lane < NUM_LANES; lane++) begin
+            req.addr[lane] = warm[(warp + 1) % 8] + addr_t'(4 * lane);
+          end
+        end
+        default: begin
+          req = new_request(SHARED_WARP, warp / 4, OPCODE_LD_SHARED, '1);
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            req.addr[lane] = addr_t'(LINE_BYTES * (lane % 4) + 4 * ((lane / 4 + warp) % NUM_BANKS));
+          end
+        end
+      endcase
+      issue(req);
+      sent++;
+    end
+
+    // Accepts stop, and the reads already sent are still filled
+    wait_for("first accept", DRAIN, count_accepts, 1);
+    while (cycle - last_accept_cycle < longint'(STALL_QUIET)) begin
+      if (cycle - last_request_cycle > longint'(DRAIN)) hang("requests never stopped");
+      @(posedge clk);
+    end
+    accepted      = count_accepts;
+    fills_stalled = count_fills;
+    $display("[%0d] %0d of %0d loads accepted with the writeback port held, %0d of %0d reads filled",
+             cycle, accepted, sent, fills_stalled, count_mem_reads);
+    if (accepted >= longint'(sent)) error("set-up: every load accepted with the port held");
+    if (count_writebacks != 0) error("writeback taken with ready held low");
+    if (fills_stalled != count_mem_reads) begin
+      error($sformatf("%0d of %0d reads filled while the writeback port was held", fills_stalled,
+                      count_mem_reads));
+    end
+
+    // Released, every accepted lane comes back once
+    wb_ready_hold_low = 0;
+    wait_idle(DRAIN);
+    if (count_wb_lanes != load_lanes_accepted()) begin
+      error($sformatf("%0d lanes written back, %0d load lanes accepted", count_wb_lanes,
+                      load_lanes_accepted()));
+    end
+  endtask
+
+  // ==========================================================================
+  // Merge into an entry with one fill in
+  // ==========================================================================
+
+  // The entry reads sectors 0 and 2, and sector 0 arrives. A load then hits
+  // sector 0 and merges its sector 1 lanes, adding a third read.
+  task automatic test_merge_partial_fill();
+    addr_t base;
+    knobs_directed();
+    base = line_base(34, 150);
+    preload_line(base);
+    clear_counters();
+    clear_counts();
+
+    fill_hold_line[line_number(base)] = '1;
+    issue(words_request(0, 0, OPCODE_LD, base, 0, 8));
+    wait_accepted(DRAIN);
+    issue(words_request(1, 0, OPCODE_LD, base, 16, 8));
+    wait_accepted(DRAIN);
+    wait_for("reads of the entry", DRAIN, count_mem_reads, 2);
+    fill_hold_line[line_number(base)] = 4'b0100;
+    wait_for("fill of sector 0", DRAIN, count_fills, 1);
+    wait_cycles(20);
+    expect_writebacks("entry not complete", 0);
+
+    // Hit on the arrived sector, merge on a new one
+    fill_hold_line[line_number(base)] = 4'b0110;
+    issue(two_runs(2, 0, OPCODE_LD, base, 0, 8, 8));
+    wait_accepted(DRAIN);
+    wait_for("read of sector 1", DRAIN, count_mem_reads, 3);
+    wait_cycles(40);
+    if (count_wb_lanes != 8) begin
+      error($sformatf("%0d lanes written back with the entry incomplete, expected the 8 hit lanes",
+                      count_wb_lanes));
+    end
+    foreach (accept_log[index]) begin
+      if (accept_log[index].accept.reject != '0) error("load rejected on an open, incomplete entry");
+    end
+    if (mem_log[0].req.sectors != 4'b0001 || mem_log[1].req.sectors != 4'b0100 ||
+        mem_log[2].req.sectors != 4'b0010 || mem_log[1].req.id != mem_log[0].req.id ||
+        mem_log[2].req.id != mem_log[0].req.id) begin
+      error("entry did not read sectors 0, 2 and 1 in that order under one id");
+    end
+
+    // Sector 1 arrives, then sector 2 completes the entry
+    fill_hold_line[line_number(base)] = 4'b0100;
+    wait_for("fill of sector 1", DRAIN, count_fills, 2);
+    wait_cycles(20);
+    if (count_wb_lanes != 8) error("replay before the entry was complete");
+    fill_hold_line.delete();
+    wait_idle(DRAIN);
+    check_reg("MERGES", ADDR_MERGES, 2);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 1);
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 3);
+    check_reg("FILLS", ADDR_FILLS, 3);
+    check_reg("REPLAYS", ADDR_REPLAYS, 3);
+  endtask
+
+  // ==========================================================================
+  // Reset in a busy state
+  // ==========================================================================
+
+  // Reset while a FENCE waits, while a warp holds, with the writeback records
+  // full and with the memory request port stalled. Requests still queued in
+  // the testbench go after the reset. A line made valid before the reset
+  // misses afterwards, and a FENCE waits for no write from before it.
+  task automatic test_reset_busy();
+    localparam int STATES = 4;
+    localparam int HOLDER = 5;
+    string   names[STATES] = '{"a FENCE waiting", "a hold running", "the records full",
+                               "the memory port stalled"};
+    addr_t   line;
+    addr_t   probe;
+    l1_req_t req;
+    knobs_directed();
+
+    for (int state = 0; state < STATES; state++) begin
+      line  = line_base(60 + state, 140);
+      probe = line_base(60 + state, 145);
+      preload_line(line);
+      preload_line(probe);
+      issue(strided(47, 7, OPCODE_LD, line, 4, '1));
+      issue(strided(46, 7, OPCODE_LD, probe, 4, '1));
+      wait_idle(DRAIN);
+      clear_counts();
+
+      case (state)
+        0: begin
+          ack_hold = 1;
+          send(strided(0, 0, OPCODE_ST, line_base(59, 141), 4, '1));
+          wait_for("store write", DRAIN, writes_received, 1);
+          send(new_request(1, 0, OPCODE_FENCE, '1));
+          send(strided(2, 0, OPCODE_LD, line, 4, '1));
+          wait_cycles(60);
+          if (find_accept(1, 0, 0) >= 0) error("set-up: FENCE accepted with its store waiting");
+        end
+        1: begin
+          resend_delay[HOLDER] = CLOSURE_SLOW;
+          req = new_request(0, 0, OPCODE_LD, '1);
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            req.addr[lane] = line_base(lane, 142);
+            fill_hold_line[line_number(req.addr[lane])] = '1;
+          end
+          send(req);
+          wait_accepted(DRAIN);
+          send(strided(HOLDER, 0, OPCODE_LD, line_base(40, 143), 4, '1));
+          wait_for("holder reject", DRAIN, count_rejected_accepts, 1);
+          send(strided(6, 0, OPCODE_LD, line_base(41, 143), 4, '1));
+          wait_cycles(40);
+        end
+        2: begin
+          wb_ready_hold_low = 1;
+          for (int warp = 0; warp < 16; warp++) begin
+            send(spread_load(warp, 0, line, 0, NUM_BANKS, warp));
+          end
+          wait_for("first accept", DRAIN, count_accepts, 1);
+          while (cycle - last_accept_cycle < 100) @(posedge clk);
+          if (u_requester.accepts_done()) error("set-up: every load accepted with the port held");
+        end
+        default: begin
+          mem_ready_hold_low = 1;
+          for (int warp = 0; warp < 24; warp++) begin
+            send(strided(warp, 0, warp % 2 == 0 ? OPCODE_LD : OPCODE_ST, line_base(warp, 144), 4,
+                         '1));
+          end
+          wait_cycles(100);
+          if (submitted.size() == 0 && u_requester.queued(23) == 0) begin
+            error("set-up: no request left queued in the testbench");
+          end
+        end
+      endcase
+
+      $display("[%0d] reset with %s", cycle, names[state]);
+      reset_assert();
+      ack_hold             = 0;
+      wb_ready_hold_low    = 0;
+      mem_ready_hold_low   = 0;
+      resend_delay[HOLDER] = 0;
+      fill_hold_line.delete();
+      wait_cycles(pick_range(1, 10));
+      reset_release();
+      wait_idle(DRAIN);
+
+      // Nothing from before the reset survives
+      clear_counters();
+      issue(strided(3, 1, OPCODE_LD, probe, 4, '1));
+      wait_idle(DRAIN);
+      check_reg("SECTOR_MISSES after reset", ADDR_SECTOR_MISSES, SECTORS);
+      issue(new_request(4, 1, OPCODE_FENCE, '1));
+      wait_idle(DRAIN);
+      check_reg("FENCE_WAIT after reset", ADDR_FENCE_WAIT, 0);
+      check_reg("ERROR_COUNT[FILL_PROTOCOL]", error_count_addr(ERROR_FILL_PROTOCOL), 0);
+      check_reg("ERROR_COUNT[ACK_PROTOCOL]", error_count_addr(ERROR_ACK_PROTOCOL), 0);
+    end
+  endtask
+
+  // ==========================================================================
+  // Replay written back with a resend of the same tag
+  // ==========================================================================
+
+  // A load waits on line A and has its lanes on line B rejected by a closed
+  // entry. Its resend hits B and stays unaccepted while the A waiter is
+  // replayed, so both can leave in one writeback. Either grouping is legal,
+  // so the count of transfers is only reported.
+  task automatic test_resend_gather();
+    localparam int WARP = 12;
+    localparam int TAG = 3;
+    addr_t   line_a;
+    addr_t   line_b;
+    l1_req_t req;
+    int      first;
+    int      writebacks;
+    knobs_directed();
+    line_a = line_base(36, 160);
+    line_b = line_base(37, 160);
+    preload_line(line_a);
+    preload_line(line_b);
+    resend_delay[WARP] = CLOSURE_SLOW;
+
+    // Line B gets a closed entry
+    fill_hold_line[line_number(line_b)] = '1;
+    issue(words_request(20, 0, OPCODE_LD, line_b, 0, 4));
+    wait_accepted(DRAIN);
+    issue(words_request(21, 0, OPCODE_ST, line_b, 28, 4));
+    wait_for("store write", DRAIN, writes_received, 1);
+
+    // Lanes 0 to 7 wait on A, lanes 8 to 15 are rejected on B
+    fill_hold_line[line_number(line_a)] = '1;
+    req = two_runs(WARP, TAG, OPCODE_LD, line_a, 0, 0, 8);
+    for (int lane = 8; lane < 16; lane++) req.addr[lane] = line_b + addr_t'(4 * lane);
+    issue(req);
+    expect_reject("lanes on the closed entry", WARP, TAG, lane_range(8, 15));
+    first = find_accept(WARP, TAG, 0);
+
+    // B retires and is loaded again
+    fill_hold_line.delete(line_number(line_b));
+    wait_warp_idle(20, DRAIN);
+    issue(strided(22, 0, OPCODE_LD, line_b, 4, '1));
+    wait_warp_idle(22, DRAIN);
+
+    // Resend hits B and waits on the accept port while A fills and replays
+    accept_ready_hold_low = 1;
+    resend_delay[WARP]    = 0;
+    wait_for("resend", DRAIN, count_requests, longint'(accept_log.size()) + 1);
+    wait_cycles(20);
+    writebacks = int'(count_writebacks);
+    fill_hold_line.delete();
+    wait_cycles(60);
+    accept_ready_hold_low = 0;
+    wait_idle(DRAIN);
+    $display("[%0d] waiting lanes and resend written back in %0d transfers", cycle,
+             count_writebacks - longint'(writebacks));
+    if (find_accept(WARP, TAG, first + 1) < 0) error("set-up: no resend of the rejected lanes");
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  task automatic run_closure(string name, output bit found);
+    found = 1;
+    case (name)
+      "fill_pair_force": test_fill_pair_force();
+      "hold_expire": test_hold_expire();
+      "wb_stall_records": test_wb_stall_records();
+      "merge_partial_fill": test_merge_partial_fill();
+      "reset_busy": test_reset_busy();
+      "resend_gather": test_resend_gather();
+      default: found = 0;
+    endcase
+  endtask
