@@ -20,22 +20,33 @@
     return req;
   endfunction
 
+  // Fill waits seen on the port while a test watches
+  bit     fill_watch = 0;
+  longint fill_waits = 0;
+
+  always @(posedge clk) begin
+    if (fill_watch && mem_l1_fill_valid_m === 1'b1 && l1_mem_fill_ready_m === 1'b0) fill_waits++;
+  end
+
   // Hit loads one per cycle from many warps, with misses mixed into the first
   // half. In the first pass the hits use only the banks of sector 0 and the
   // fills only those of sector 3, so every fill can go beside an access. In
-  // the second pass every access and every fill covers all 32 banks, so each
-  // fill waits out its limit and then takes a cycle alone.
+  // the other passes every access and every fill covers all 32 banks, so each
+  // fill waits out its limit and then takes a cycle alone. The last pass sends
+  // its misses in bursts of four, so the fill buffer fills and ready drops.
   task automatic test_fill_pair_force();
     localparam int HIT_LINES = 16;
     localparam int HIT_WARPS = 40;
     localparam int ROUNDS = 6;
-    localparam int MISS_EVERY = 10;
+    localparam int MISS_WARPS = 4;
+    localparam int PASSES = 3;
     addr_t   hit_line[HIT_LINES];
     addr_t   miss_line;
     l1_req_t req;
     int      hits;
     int      misses;
     int      miss_words;
+    bit      miss_here;
     longint  fills_done;
     longint  stream_end;
     knobs_directed();
@@ -51,12 +62,14 @@
     end
     wait_idle(DRAIN);
 
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int pass = 0; pass < PASSES; pass++) begin
       clear_counters();
       clear_counts();
       hits       = 0;
       misses     = 0;
       miss_words = pass == 0 ? WORDS_PER_SECTOR : NUM_BANKS;
+      fill_waits = 0;
+      fill_watch = 1;
 
       for (int round = 0; round < ROUNDS; round++) begin
         for (int warp = 1; warp <= HIT_WARPS; warp++) begin
@@ -67,11 +80,14 @@
           issue(req);
           hits++;
 
-          if (round < ROUNDS / 2 && warp % MISS_EVERY == 0) begin
+          for (int miss = 0; miss < MISS_WARPS; miss++) begin
+            if (pass < 2) miss_here = warp == (miss + 1) * HIT_WARPS / MISS_WARPS;
+            else miss_here = warp == HIT_WARPS / 2;
+            if (round >= ROUNDS / 2 || !miss_here) continue;
             miss_line = line_base(HIT_LINES + misses % 16, 121 + 2 * pass + misses / 16);
             preload_line(miss_line);
-            issue(spread_load(HIT_WARPS + warp / MISS_EVERY, round, miss_line,
-                              NUM_BANKS - miss_words, miss_words, round));
+            issue(spread_load(HIT_WARPS + 1 + miss, round, miss_line, NUM_BANKS - miss_words,
+                              miss_words, round));
             misses++;
           end
         end
@@ -83,12 +99,14 @@
       wait_accepted(DRAIN);
       stream_end = last_request_cycle;
       wait_idle(DRAIN);
-      $display("[%0d] pass %0d: %0d hits, %0d misses, last fill taken at %0d, last request at %0d",
-               cycle, pass, hits, misses, fills_done, stream_end);
+      fill_watch = 0;
+      $display("[%0d] pass %0d: %0d hits, %0d misses, fills by %0d, requests by %0d, %0d waits",
+               cycle, pass, hits, misses, fills_done, stream_end, fill_waits);
       if (fills_done >= stream_end) begin
         error($sformatf("pass %0d: fills taken at %0d, after the access stream ended at %0d", pass,
                         fills_done, stream_end));
       end
+      if (pass == 2 && fill_waits == 0) error("set-up: fill buffer never full in the burst pass");
 
       check_reg("MEM_READS", ADDR_MEM_READS, 32'(misses));
       check_reg("FILLS", ADDR_FILLS, 32'(misses));
@@ -103,24 +121,52 @@
   // Progress hold running out
   // ==========================================================================
 
-  // The holder never resends, so the entry kept for it stays free until the
-  // hold limit. The other waiting warp resends at once and is refused until
-  // the hold passes to it.
+  // First accept of a warp with no lane rejected, from a log index on
+  function automatic int clean_accept(int warp, int from);
+    for (int index = from; index < accept_log.size(); index++) begin
+      if (int'(accept_log[index].req.warp) == warp && accept_log[index].accept.reject == '0) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_clean_accept(string what, int warp, int max_cycles, output int index);
+    int waited;
+    waited = 0;
+    index  = clean_accept(warp, 0);
+    while (index < 0) begin
+      if (waited++ >= max_cycles) hang($sformatf("%s: warp %0d never accepted", what, warp));
+      @(posedge clk);
+      index = clean_accept(warp, 0);
+    end
+  endtask
+
+  // The holder does not resend, so the entry kept for it stays free until
+  // the hold limit. The next warp in turn resends at once and is refused
+  // until the hold passes to it. The last warp stays quiet meanwhile, since
+  // between two holds nothing is kept and any warp may take the free entry.
+  // Then both remaining warps resend at once. The entry retires, and the hold
+  // gives it to the last warp first and to the old holder after it.
   task automatic test_hold_expire();
     localparam int FILLER = 0;
     localparam int HOLDER = 5;
-    localparam int OTHER = 9;
-    // Two round trips of the other warp's resend
+    localparam int NEXT = 9;
+    localparam int LAST = 20;
+    // Two round trips of a resend
     localparam int RESEND_SLACK = 32;
     l1_req_t req;
     int      index;
-    int      other_rejects;
+    int      next_rejects;
     longint  holder_send;
     longint  holder_accept;
-    longint  other_done;
+    longint  next_done;
+    longint  last_done;
+    longint  holder_done;
     longint  latest;
     knobs_directed();
     resend_delay[HOLDER] = CLOSURE_SLOW;
+    resend_delay[LAST]   = CLOSURE_SLOW;
 
     // Every entry taken, one line per set
     req = new_request(FILLER, 0, OPCODE_LD, '1);
@@ -133,53 +179,54 @@
     clear_counters();
     clear_counts();
 
-    // Holder rejected for an entry, then the other warp
+    // Holder rejected for an entry, then the two others
     issue(strided(HOLDER, 0, OPCODE_LD, line_base(40, 111), 4, '1));
     expect_reject("holder", HOLDER, 0, '1);
     index         = find_accept(HOLDER, 0, 0);
     holder_send   = accept_log[index].send_cycle;
     holder_accept = accept_log[index].cycle;
-    issue(strided(OTHER, 0, OPCODE_LD, line_base(41, 111), 4, '1));
-    expect_reject("other warp", OTHER, 0, '1);
+    issue(strided(NEXT, 0, OPCODE_LD, line_base(41, 111), 4, '1));
+    issue(strided(LAST, 0, OPCODE_LD, line_base(42, 111), 4, '1));
+    expect_reject("next warp", NEXT, 0, '1);
+    expect_reject("last warp", LAST, 0, '1);
 
-    // One entry retires and is kept for the holder
+    // One entry retires and is kept for the holder until its hold runs out
     fill_hold_line.delete(line_number(line_base(0, 110)));
-
-    index = -1;
-    while (index < 0) begin
-      if (cycle > holder_accept + 4 * longint'(HOLD_LIMIT)) begin
-        hang("other warp never took the entry kept for the holder");
-      end
-      @(posedge clk);
-      for (int entry = 0; entry < accept_log.size(); entry++) begin
-        if (int'(accept_log[entry].req.warp) == OTHER && accept_log[entry].accept.reject == '0) begin
-          index = entry;
-          break;
-        end
-      end
-    end
-    other_done    = accept_log[index].cycle;
-    other_rejects = 0;
+    wait_clean_accept("freed entry", NEXT, 4 * HOLD_LIMIT, index);
+    next_done    = accept_log[index].cycle;
+    next_rejects = 0;
     for (int entry = 0; entry < index; entry++) begin
-      if (int'(accept_log[entry].req.warp) == OTHER) other_rejects++;
+      if (int'(accept_log[entry].req.warp) == NEXT) next_rejects++;
     end
     latest = holder_accept + 2 + longint'(HOLD_LIMIT) + 2 + longint'(RESEND_SLACK);
-    $display("[%0d] other warp accepted %0d cycles after the holder's request, %0d rejects", cycle,
-             other_done - holder_send, other_rejects);
-    if (other_done <= holder_send + longint'(HOLD_LIMIT)) begin
-      error($sformatf("other warp took the kept entry at %0d, holder sent at %0d, hold limit %0d",
-                      other_done, holder_send, HOLD_LIMIT));
+    $display("[%0d] warp %0d accepted %0d cycles after the holder's request, %0d rejects", cycle,
+             NEXT, next_done - holder_send, next_rejects);
+    if (next_done <= holder_send + longint'(HOLD_LIMIT)) begin
+      error($sformatf("warp %0d took the kept entry at %0d, holder sent at %0d, hold limit %0d",
+                      NEXT, next_done, holder_send, HOLD_LIMIT));
     end
-    if (other_done > latest) begin
-      error($sformatf("other warp accepted at %0d, hold passed to it by %0d at the latest",
-                      other_done, latest - longint'(RESEND_SLACK)));
+    if (next_done > latest) begin
+      error($sformatf("warp %0d accepted at %0d, hold passed to it by %0d at the latest", NEXT,
+                      next_done, latest - longint'(RESEND_SLACK)));
     end
-    if (other_rejects < 2) error("set-up: other warp was not refused while the hold ran");
+    if (next_rejects < 2) error("set-up: next warp was not refused while the hold ran");
+
+    // The entry goes round the last warp, then the old holder
+    resend_delay[HOLDER] = 0;
+    resend_delay[LAST]   = 0;
+    wait_clean_accept("entry after the next warp", LAST, DRAIN, index);
+    last_done = accept_log[index].cycle;
+    wait_clean_accept("entry after the last warp", HOLDER, DRAIN, index);
+    holder_done = accept_log[index].cycle;
+    $display("[%0d] warp %0d in at %0d, warp %0d in at %0d, holder in at %0d", cycle, NEXT,
+             next_done, LAST, last_done, holder_done);
+    if (holder_done < last_done) begin
+      error($sformatf("holder in at %0d, before warp %0d at %0d, which waited longer", holder_done,
+                      LAST, last_done));
+    end
+
     check_reg_range("REJECTS[HELD]", reject_addr(REJECT_HELD), 1, 64'hFFFF_FFFF);
     check_rejects(REJECT_ENTRY, 1, 1 << REJECT_HELD);
-
-    // Holder takes its turn again once the lines drain
-    resend_delay[HOLDER] = 0;
     fill_hold_line.delete();
     wait_idle(DRAIN);
   endtask
@@ -259,7 +306,7 @@
     end
     accepted      = count_accepts;
     fills_stalled = count_fills;
-    $display("[%0d] %0d of %0d loads accepted with the writeback port held, %0d of %0d reads filled",
+    $display("[%0d] %0d of %0d loads accepted with the writeback port held, %0d of %0d filled",
              cycle, accepted, sent, fills_stalled, count_mem_reads);
     if (accepted >= longint'(sent)) error("set-up: every load accepted with the port held");
     if (count_writebacks != 0) error("writeback taken with ready held low");
@@ -313,7 +360,7 @@
                       count_wb_lanes));
     end
     foreach (accept_log[index]) begin
-      if (accept_log[index].accept.reject != '0) error("load rejected on an open, incomplete entry");
+      if (accept_log[index].accept.reject != '0) error("load rejected on an incomplete entry");
     end
     if (mem_log[0].req.sectors != 4'b0001 || mem_log[1].req.sectors != 4'b0100 ||
         mem_log[2].req.sectors != 4'b0010 || mem_log[1].req.id != mem_log[0].req.id ||
@@ -340,9 +387,10 @@
   // ==========================================================================
 
   // Reset while a FENCE waits, while a warp holds, with the writeback records
-  // full and with the memory request port stalled. Requests still queued in
-  // the testbench go after the reset. A line made valid before the reset
-  // misses afterwards, and a FENCE waits for no write from before it.
+  // full and with the memory request port stalled, and with an acknowledgement
+  // driven through the reset. Requests still queued in the testbench go after
+  // the reset. A line made valid before the reset misses afterwards, and a
+  // FENCE waits for no write from before it.
   task automatic test_reset_busy();
     localparam int STATES = 4;
     localparam int HOLDER = 5;
@@ -411,6 +459,7 @@
 
       $display("[%0d] reset with %s", cycle, names[state]);
       reset_assert();
+      ack_in_reset         = 1;
       ack_hold             = 0;
       wb_ready_hold_low    = 0;
       mem_ready_hold_low   = 0;
@@ -418,6 +467,8 @@
       fill_hold_line.delete();
       wait_cycles(pick_range(1, 10));
       reset_release();
+      wait_cycles(3);
+      ack_in_reset = 0;
       wait_idle(DRAIN);
 
       // Nothing from before the reset survives
@@ -493,6 +544,124 @@
   endtask
 
   // ==========================================================================
+  // Accept port held until the accept FIFO is full
+  // ==========================================================================
+
+  // Shared and global stores, then shared loads, sent with accept ready held
+  // low. The block decides ACCEPT_DEPTH requests, holds the next ones in
+  // intake and fills the request queue behind them, then stops returning
+  // credits. No load lane is written back before its accept is taken.
+  task automatic test_accept_stall_full();
+    localparam int SHARED_STORES = 12;
+    localparam int GLOBAL_STORES = 4;
+    localparam int LOADS = 4;
+    localparam int QUIET = 100;
+    longint held;
+    longint low;
+    longint high;
+    int     warp;
+    knobs_directed();
+    for (warp = 0; warp < SHARED_STORES + GLOBAL_STORES + LOADS; warp++) begin
+      set_window(warp_t'(warp), 6, 2);
+    end
+    clear_counters();
+    clear_counts();
+
+    accept_ready_hold_low = 1;
+    warp = 0;
+    for (int index = 0; index < SHARED_STORES; index++) begin
+      issue(strided(warp, 0, OPCODE_ST_SHARED, addr_t'(4 * (index % 8)), 4, '1));
+      warp++;
+    end
+    for (int index = 0; index < GLOBAL_STORES; index++) begin
+      issue(strided(warp, 0, OPCODE_ST, line_base(38 + index, 170), 4, '1));
+      warp++;
+    end
+    for (int index = 0; index < LOADS; index++) begin
+      issue(strided(warp, 0, OPCODE_LD_SHARED, addr_t'(4 * index), 4, '1));
+      warp++;
+    end
+
+    // Requests stop once every accept slot and credit is taken
+    wait_for("first request", DRAIN, count_requests, 1);
+    while (cycle - last_request_cycle < longint'(QUIET)) @(posedge clk);
+    // The C, A2 and A1 registers can each hold a request past the queue
+    held = count_requests;
+    low  = longint'(ACCEPT_DEPTH) + longint'(REQ_DEPTH);
+    high = low + 3;
+    $display("[%0d] %0d requests sent with the accept port held, %0d credits left", cycle, held,
+             u_requester.credits_held());
+    if (held < low || held > high) begin
+      error($sformatf("%0d requests sent with the accept port held, expected %0d to %0d", held,
+                      low, high));
+    end
+    if (count_accepts != 0 || count_writebacks != 0) error("transfer with accept ready held low");
+
+    accept_ready_hold_low = 0;
+    wait_idle(DRAIN);
+    check_reg("REQUESTS[ST_SHARED]", requests_addr(int'(OP_ST_SHARED)), SHARED_STORES);
+    check_reg("REQUESTS[ST]", requests_addr(int'(OP_ST)), GLOBAL_STORES);
+    check_reg("MEM_WRITES", ADDR_MEM_WRITES, GLOBAL_STORES);
+  endtask
+
+  // ==========================================================================
+  // Shared conflicts of every degree, drawn at random
+  // ==========================================================================
+
+  // For every N from 1 to 32, in a random order, a store and then a load in
+  // which N lanes name N rows of one bank and the other lanes name those rows
+  // in other banks, on a random window through a random offset. Each request
+  // takes exactly N passes.
+  task automatic test_shared_conflict_random();
+    localparam int ROWS = 32;
+    l1_req_t req;
+    int      degrees[NUM_BANKS];
+    int      order[NUM_LANES];
+    int      rows[ROWS];
+    int      warp;
+    int      degree;
+    int      bank;
+    int      other;
+    int      slot;
+    int      row;
+    addr_t   offset;
+    knobs_directed();
+    warp = $urandom_range(NUM_WARPS - 1);
+    set_window(warp_t'(warp), $urandom_range(256 - ROWS), ROWS);
+    shared_fill(warp, 0, ROWS * NUM_BANKS);
+    foreach (degrees[index]) degrees[index] = index + 1;
+    degrees.shuffle();
+
+    foreach (degrees[index]) begin
+      degree = degrees[index];
+      bank   = $urandom_range(NUM_BANKS - 1);
+      foreach (rows[entry]) rows[entry] = entry;
+      rows.shuffle();
+      for (int kind = 0; kind < 2; kind++) begin
+        foreach (order[lane]) order[lane] = lane;
+        order.shuffle();
+        req     = new_request(warp, kind, kind == 0 ? OPCODE_ST_SHARED : OPCODE_LD_SHARED, '1);
+        req.imm = addr_t'(4 * $urandom_range(1023));
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          slot = order[lane];
+          if (slot < degree) begin
+            other = bank;
+            row   = rows[slot];
+          end else begin
+            other = (bank + 1 + $urandom_range(NUM_BANKS - 2)) % NUM_BANKS;
+            row   = rows[$urandom_range(degree - 1)];
+          end
+          offset         = addr_t'(row * LINE_BYTES + 4 * other);
+          req.addr[lane] = offset - req.imm;
+          req.data[lane] = next_data();
+        end
+        shared_passes($sformatf("%0d-way %s in bank %0d", degree, kind == 0 ? "store" : "load",
+                                bank), req, degree);
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -505,6 +674,8 @@
       "merge_partial_fill": test_merge_partial_fill();
       "reset_busy": test_reset_busy();
       "resend_gather": test_resend_gather();
+      "accept_stall_full": test_accept_stall_full();
+      "shared_conflict_random": test_shared_conflict_random();
       default: found = 0;
     endcase
   endtask
