@@ -662,6 +662,84 @@
   endtask
 
   // ==========================================================================
+  // Errors of every source against ERROR_CLEAR
+  // ==========================================================================
+
+  // Each source's error swept across an ERROR_CLEAR, centred on the cycle in
+  // which it reaches the log. An error is either logged after the clear or
+  // raised the interrupt before it, never lost.
+  task automatic test_error_clear_sources();
+    localparam longint SPAN = 6;
+    longint      delay [SOURCES];
+    int          counts[ERROR_CAUSES];
+    logic [31:0] info;
+    longint      clear_at;
+    longint      fire_at;
+    bit          seen;
+    int          logged;
+    int          cleared;
+    knobs_directed();
+    counts = '{default: 0};
+    for (int source = 0; source < SOURCES; source++) begin
+      error_delay(source, delay[source]);
+      counts[int'(source_cause(source))]++;
+    end
+
+    for (int source = 0; source < SOURCES; source++) begin
+      logged  = 0;
+      cleared = 0;
+      for (longint offset = -SPAN; offset <= SPAN; offset++) begin
+        empty_log();
+        sync_edge();
+        clear_at = cycle + SPAN + delay[source] + 2;
+        fire_at  = clear_at - delay[source] + offset;
+        seen     = 0;
+        counts[int'(source_cause(source))]++;
+        fork
+          begin
+            until_cycle(clear_at);
+            apb_write(ADDR_CTRL, CTRL_CLEAR_ERRORS);
+          end
+          begin
+            until_cycle(fire_at);
+            fire_error(source);
+          end
+          begin
+            until_cycle(fire_at);
+            repeat (int'(4 * SPAN + delay[source])) begin
+              sync_edge();
+              if (l1_irq_error_x === 1'b1) seen = 1;
+            end
+          end
+        join
+        settle();
+        apb_read(ADDR_ERROR_INFO, info);
+        if (info[31]) begin
+          logged++;
+          if (info[30:28] != 3'(source_cause(source))) begin
+            error($sformatf("source %0d, offset %0d: ERROR_INFO %h after the clear", source,
+                            offset, info));
+          end
+          if (l1_irq_error_x !== 1'b1) begin
+            error($sformatf("source %0d, offset %0d: error logged, interrupt low", source, offset));
+          end
+        end else begin
+          cleared++;
+          if (!seen) begin
+            error($sformatf("source %0d, offset %0d: error neither logged nor raised", source,
+                            offset));
+          end
+        end
+      end
+      $display("[%0d] %s across the clear: %0d logged after it, %0d cleared", cycle,
+               source_cause(source).name(), logged, cleared);
+      if (logged == 0 || cleared == 0) error("clear sweep did not straddle the clear");
+    end
+    check_error_counts(counts);
+    empty_log();
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -676,6 +754,7 @@
       "resend_gather": test_resend_gather();
       "accept_stall_full": test_accept_stall_full();
       "shared_conflict_random": test_shared_conflict_random();
+      "error_clear_sources": test_error_clear_sources();
       default: found = 0;
     endcase
   endtask
