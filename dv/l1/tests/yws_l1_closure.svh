@@ -1,5 +1,5 @@
 // ============================================================================
-// yws_l1_closure.svh : directed L1 tests of fill, hold and record limits
+// yws_l1_closure.svh : further directed L1 tests of limits, stalls and races
 // ============================================================================
 
   localparam int CLOSURE_LATENCY = 20;
