@@ -11,8 +11,9 @@ the issue engine. The reviewer worked concrete cases through the plan and
 reported the faults that could be shown. Findings L1-DR-1 to L1-DR-6 were
 fixed in the plan before the RTL was written. L1-DR-7 and L1-DR-8 were found
 later in a review of the tag unit and of the reject and progress rules, and
-L1-DR-9 by the streaming-miss measurement. They were fixed in the RTL. Every
-fix is part of the Yucay-WS L1 Interface Specification.
+L1-DR-9 by the streaming-miss measurement. They were fixed in the RTL.
+L1-DR-10 was found while the response unit was proved, and was fixed in the
+specification. Every fix is part of the Yucay-WS L1 Interface Specification.
 
 2. Findings
 ===========
@@ -134,6 +135,20 @@ the test or run that covers it. Test names are top-level tests of
        ``L + 520``.
      - ``perf_miss_stream``, coalescer checker (fill wait bound), unit test
        ``coalesce``
+   * - L1-DR-10
+     - Warp 3 sends load A with tag 2 and lanes 0 to 15, which miss. Before
+       A's accept response is taken, it sends load B with tag 2, the same
+       ``dst`` and lanes 16 to 31. A's waiters are replayed while both
+       writeback records are open, and each replayed lane matches both
+       records, so it is written back twice.
+     - Medium
+     - The specification allows a load to reuse a tag that an earlier load
+       still owes writebacks for only after the earlier accept response has
+       been taken, as the issue engine does when it resends rejected lanes.
+       A load sent earlier is a protocol violation.
+     - ``make formal`` (``l1_resp``, a bounded run with the single-match
+       property added finds the case at step 4 without the rule), response
+       checker (``a_replay_match_single``), ``resend_gather``
 
 3. Findings of the Protocol Models
 ==================================
