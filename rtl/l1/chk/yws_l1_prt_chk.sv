@@ -47,6 +47,14 @@ module yws_l1_prt_chk
     input entry_t                                      offer_entry_q,
     input waiter_t                                     offer_waiter_q,
     input logic                                        offer_last_q,
+    input logic         [PRT_ENTRIES-1:0]              entry_taken_q,
+    input waiter_t                                     match_tail_t2,
+    input logic                                        replay_start,
+    input entry_t                                      replay_entry,
+    input waiter_t                                     start_head,
+    input waiter_t                                     start_tail,
+    input logic                                        replay_valid_t1,
+    input waiter_t                                     replay_waiter_t1,
     input logic                                        replay_valid_t2,
     input waiter_t                                     replay_waiter_t2,
     input logic         [      ENTRY_W:0]              entry_free_count_q,
@@ -238,6 +246,340 @@ module yws_l1_prt_chk
     int'(waiter_free_count_q) == free_waiters_x &&
       prt_tag_waiter_spare_t2 == (free_waiters_x >= 2))
   else $error("free waiter count %0d, mask has %0d free", waiter_free_count_q, free_waiters_x);
+
+  // ==========================================================================
+  // Waiter lists by position
+  // ==========================================================================
+
+  // Each waiter is free, listed in one entry at a position counted from the
+  // entry's head, or in flight between C and T2. Each entry counts the
+  // waiters it has taken and those it has handed to C. These are the
+  // properties of the PRT proof, checked here at full size.
+  localparam logic [1:0] TWIN_FREE   = 2'd0;
+  localparam logic [1:0] TWIN_LISTED = 2'd1;
+  localparam logic [1:0] TWIN_FLIGHT = 2'd2;
+
+  localparam int TURN_W = ENTRY_W + 1;
+
+  typedef logic [TURN_W-1:0] turn_t;
+
+  typedef struct packed {
+    logic    valid;
+    entry_t  entry;
+    logic    last;
+    waiter_t waiter;
+  } twin_stage_t;
+
+  logic        [    WAITERS-1:0][1:0] twin_state_q;
+  entry_t      [    WAITERS-1:0]      twin_owner_q;
+  count_t      [    WAITERS-1:0]      twin_position_q;
+  count_t      [PRT_ENTRIES-1:0]      twin_length_q;
+  count_t      [PRT_ENTRIES-1:0]      twin_handed_q;
+  twin_stage_t                        twin_t1_q;
+  twin_stage_t                        twin_t2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_state_q    <= '0;
+      twin_owner_q    <= '0;
+      twin_position_q <= '0;
+      twin_length_q   <= '0;
+      twin_handed_q   <= '0;
+      twin_t1_q       <= '0;
+      twin_t2_q       <= '0;
+    end else begin
+      twin_t1_q.valid <= handshake;
+      if (handshake) begin
+        twin_t1_q.entry  <= prt_co_replay_c.entry;
+        twin_t1_q.last   <= prt_co_replay_c.last;
+        twin_t1_q.waiter <= offer_waiter_q;
+      end
+      twin_t2_q <= twin_t1_q;
+      if (twin_t2_q.valid) begin
+        twin_state_q[twin_t2_q.waiter] <= TWIN_FREE;
+      end
+      if (handshake) begin
+        twin_state_q[offer_waiter_q]  <= TWIN_FLIGHT;
+        twin_handed_q[offer_entry_q] <= twin_handed_q[offer_entry_q] + 1'b1;
+      end
+      if (waiter_push) begin
+        twin_state_q[free_waiter_t2]    <= TWIN_LISTED;
+        twin_owner_q[free_waiter_t2]    <= push_entry;
+        twin_position_q[free_waiter_t2] <= tag_prt_allocate_t2 ? '0 : twin_length_q[push_entry];
+        twin_length_q[push_entry] <= tag_prt_allocate_t2 ? count_t'(1) :
+                                                           twin_length_q[push_entry] + 1'b1;
+        if (tag_prt_allocate_t2) begin
+          twin_handed_q[push_entry] <= '0;
+        end
+      end
+    end
+  end
+
+  logic [PRT_ENTRIES-1:0] twin_live_x;
+  logic [PRT_ENTRIES-1:0] twin_complete_x;
+  logic [PRT_ENTRIES-1:0] twin_ready_x;
+  logic [PRT_ENTRIES-1:0] twin_offered_x;
+  logic [PRT_ENTRIES-1:0] twin_in_flight_x;
+  logic [PRT_ENTRIES-1:0] twin_last_flight_x;
+  logic [    WAITERS-1:0] twin_listed_x;
+
+  always_comb begin
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      twin_live_x[e]     = entry_state_q[e] != STATE_FREE;
+      twin_complete_x[e] = (entry_requested_q[e] & ~entry_arrived_q[e]) == '0;
+      twin_ready_x[e]    = twin_live_x[e] && twin_complete_x[e] && !entry_taken_q[e];
+      twin_offered_x[e]  = offer_valid_q && (offer_entry_q == entry_t'(e));
+      twin_in_flight_x[e] = (twin_t1_q.valid && (twin_t1_q.entry == entry_t'(e))) ||
+                            (twin_t2_q.valid && (twin_t2_q.entry == entry_t'(e)));
+      twin_last_flight_x[e] = (twin_t1_q.valid && twin_t1_q.last && (twin_t1_q.entry == entry_t'(e))) ||
+                              (twin_t2_q.valid && twin_t2_q.last && (twin_t2_q.entry == entry_t'(e)));
+    end
+    for (int w = 0; w < WAITERS; w++) begin
+      twin_listed_x[w] = twin_state_q[w] == TWIN_LISTED;
+    end
+  end
+
+  logic twin_free_wrong_x;
+  logic twin_flight_wrong_x;
+  logic twin_owner_wrong_x;
+  logic twin_position_twice_x;
+  logic twin_link_wrong_x;
+  logic twin_tail_wrong_x;
+  logic twin_head_wrong_x;
+  logic twin_offer_wrong_x;
+  logic twin_walk_incomplete_x;
+  logic twin_walk_end_wrong_x;
+  logic twin_flight_entry_wrong_x;
+
+  // Free, listed and in flight
+  always_comb begin
+    twin_free_wrong_x   = 1'b0;
+    twin_flight_wrong_x = 1'b0;
+    for (int w = 0; w < WAITERS; w++) begin
+      logic in_stage;
+      in_stage = (twin_t1_q.valid && (twin_t1_q.waiter == waiter_t'(w))) ||
+                 (twin_t2_q.valid && (twin_t2_q.waiter == waiter_t'(w)));
+      twin_free_wrong_x |= waiter_free_q[w] != (twin_state_q[w] == TWIN_FREE);
+      twin_flight_wrong_x |= ((twin_state_q[w] == TWIN_FLIGHT) != in_stage) ||
+                             (twin_state_q[w] == 2'd3);
+    end
+    twin_flight_wrong_x |= twin_t1_q.valid && twin_t2_q.valid &&
+                           (twin_t1_q.waiter == twin_t2_q.waiter);
+    twin_flight_wrong_x |= (replay_valid_t1 != twin_t1_q.valid) ||
+                           (replay_valid_t2 != twin_t2_q.valid);
+    twin_flight_wrong_x |= twin_t1_q.valid && (replay_waiter_t1 != twin_t1_q.waiter);
+    twin_flight_wrong_x |= twin_t2_q.valid && (replay_waiter_t2 != twin_t2_q.waiter);
+    twin_flight_wrong_x |= lkp_prt_release_t2 != (twin_t2_q.valid && twin_t2_q.last);
+    twin_flight_wrong_x |= lkp_prt_release_t2 && (lkp_prt_release_entry_t2 != twin_t2_q.entry);
+  end
+
+  // Lists
+  always_comb begin
+    twin_owner_wrong_x    = 1'b0;
+    twin_position_twice_x = 1'b0;
+    twin_link_wrong_x     = 1'b0;
+    for (int w = 0; w < WAITERS; w++) begin
+      entry_t  owner;
+      count_t  position;
+      waiter_t next;
+      owner    = twin_owner_q[w];
+      position = twin_position_q[w];
+      next     = waiter_next_q[w];
+      if (twin_listed_x[w]) begin
+        twin_owner_wrong_x |= !twin_live_x[owner] || (position < twin_handed_q[owner]) ||
+                              (position >= twin_length_q[owner]);
+        if (position + 1'b1 < twin_length_q[owner]) begin
+          twin_link_wrong_x |= !twin_listed_x[next] || (twin_owner_q[next] != owner) ||
+                               (twin_position_q[next] != position + 1'b1);
+        end
+        for (int v = w + 1; v < WAITERS; v++) begin
+          twin_position_twice_x |= twin_listed_x[v] && (twin_owner_q[v] == owner) &&
+                                   (twin_position_q[v] == position);
+        end
+      end
+    end
+  end
+
+  // Entries
+  always_comb begin
+    twin_tail_wrong_x         = 1'b0;
+    twin_head_wrong_x         = 1'b0;
+    twin_walk_incomplete_x    = 1'b0;
+    twin_walk_end_wrong_x     = 1'b0;
+    twin_flight_entry_wrong_x = 1'b0;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      waiter_t tail;
+      waiter_t head;
+      tail = entry_tail_q[e];
+      head = entry_head_q[e];
+      if (twin_live_x[e] && (twin_length_q[e] > twin_handed_q[e])) begin
+        twin_tail_wrong_x |= !twin_listed_x[tail] || (twin_owner_q[tail] != entry_t'(e)) ||
+                             (twin_position_q[tail] != twin_length_q[e] - 1'b1);
+      end
+      if (twin_live_x[e] && !entry_taken_q[e]) begin
+        twin_head_wrong_x |= (twin_handed_q[e] != '0) || (twin_length_q[e] == '0) ||
+                             !twin_listed_x[head] || (twin_owner_q[head] != entry_t'(e)) ||
+                             (twin_position_q[head] != '0);
+      end
+      twin_walk_incomplete_x |= twin_live_x[e] && entry_taken_q[e] && !twin_complete_x[e];
+      if (twin_live_x[e] && entry_taken_q[e] && !twin_offered_x[e]) begin
+        twin_walk_end_wrong_x |= (twin_handed_q[e] != twin_length_q[e]) || !twin_last_flight_x[e];
+      end
+      if (twin_in_flight_x[e]) begin
+        twin_flight_entry_wrong_x |= !twin_live_x[e] || !entry_taken_q[e];
+      end
+      if (twin_last_flight_x[e]) begin
+        twin_flight_entry_wrong_x |= twin_offered_x[e];
+      end
+    end
+    twin_flight_entry_wrong_x |= twin_t1_q.valid && twin_t2_q.valid && twin_t2_q.last &&
+                                 (twin_t1_q.entry == twin_t2_q.entry);
+  end
+
+  // Listed waiters of each entry, counted
+  logic twin_count_wrong_x;
+
+  always_comb begin
+    twin_count_wrong_x = 1'b0;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      count_t listed_count;
+      listed_count = '0;
+      for (int w = 0; w < WAITERS; w++) begin
+        listed_count += count_t'(twin_listed_x[w] && (twin_owner_q[w] == entry_t'(e)));
+      end
+      if (twin_live_x[e]) begin
+        twin_count_wrong_x |= (twin_handed_q[e] > twin_length_q[e]) ||
+                              (listed_count != twin_length_q[e] - twin_handed_q[e]);
+      end
+    end
+  end
+
+  // The offered waiter is the next one of its entry
+  always_comb begin
+    twin_offer_wrong_x = 1'b0;
+    if (offer_valid_q) begin
+      twin_offer_wrong_x = !twin_live_x[offer_entry_q] || !entry_taken_q[offer_entry_q] ||
+          !twin_listed_x[offer_waiter_q] || (twin_owner_q[offer_waiter_q] != offer_entry_q) ||
+          (twin_position_q[offer_waiter_q] != twin_handed_q[offer_entry_q]) ||
+          (offer_last_q != (twin_handed_q[offer_entry_q] + 1'b1 == twin_length_q[offer_entry_q]));
+    end
+  end
+
+  a_fv_prt_waiter_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_free_wrong_x)
+  else $error("free waiter mask differs from the waiters neither listed nor in flight");
+
+  a_fv_prt_waiter_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_flight_wrong_x)
+  else $error("waiters in flight differ from the replays between C and T2");
+
+  a_fv_prt_list_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_owner_wrong_x)
+  else $error("listed waiter outside the live part of its entry's list");
+
+  a_fv_prt_list_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_position_twice_x)
+  else $error("two waiters at one position of one list");
+
+  a_fv_prt_list_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_count_wrong_x)
+  else $error("an entry's listed waiters differ from those it took and has not handed");
+
+  a_fv_prt_list_link :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_link_wrong_x)
+  else $error("a waiter's link does not lead to the next waiter of its list");
+
+  a_fv_prt_list_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_tail_wrong_x)
+  else $error("an entry's tail is not the last waiter of its list");
+
+  a_fv_prt_list_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_head_wrong_x)
+  else $error("an entry not yet walked does not start at its first waiter");
+
+  a_fv_prt_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_offer_wrong_x)
+  else $error("offered waiter %0d is not the next waiter of entry %0d", offer_waiter_q,
+              offer_entry_q);
+
+  a_fv_prt_walk_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_walk_incomplete_x)
+  else $error("an entry is walked before it is complete");
+
+  a_fv_prt_walk_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_walk_end_wrong_x)
+  else $error("a walked entry is live without its last replay in flight");
+
+  a_fv_prt_flight_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_flight_entry_wrong_x)
+  else $error("a replay in flight belongs to an entry that is not being walked");
+
+  a_fv_prt_release_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lkp_prt_release_t2 |-> twin_live_x[lkp_prt_release_entry_t2] &&
+      entry_taken_q[lkp_prt_release_entry_t2] && !twin_offered_x[lkp_prt_release_entry_t2] &&
+      twin_handed_q[lkp_prt_release_entry_t2] == twin_length_q[lkp_prt_release_entry_t2])
+  else $error("entry %0d retires before every waiter has left", lkp_prt_release_entry_t2);
+
+  // Choices of the current cycle
+  a_fv_prt_push :
+  assert property (@(posedge clk) disable iff (!rst_n) waiter_push |->
+    waiter_free_q[free_waiter_t2] &&
+      (!tag_prt_allocate_t2 || !twin_live_x[push_entry]) &&
+      (!tag_prt_merge_t2 || (twin_live_x[push_entry] && !entry_taken_q[push_entry] &&
+         $onehot(match_t2) && match_tail_t2 == entry_tail_q[push_entry])))
+  else $error("waiter %0d pushed into entry %0d, which cannot take it", free_waiter_t2, push_entry);
+
+  a_fv_prt_start :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |->
+    twin_ready_x[replay_entry] && start_head == entry_head_q[replay_entry] &&
+      start_tail == entry_tail_q[replay_entry])
+  else $error("walk of entry %0d started while it is not complete and waiting", replay_entry);
+
+  // ==========================================================================
+  // Replay turns
+  // ==========================================================================
+
+  // Walks of other entries started while an entry is complete and waiting
+  // for its own. The distance is the entry's place after the last one
+  // started, 1 to PRT_ENTRIES.
+  turn_t [PRT_ENTRIES-1:0] twin_passed_q;
+  logic                    twin_ready_any_q;
+  logic                    twin_turn_wrong_x;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twin_passed_q    <= '0;
+      twin_ready_any_q <= 1'b0;
+    end else begin
+      twin_ready_any_q <= twin_ready_x != '0;
+      for (int e = 0; e < PRT_ENTRIES; e++) begin
+        if (!twin_ready_x[e]) begin
+          twin_passed_q[e] <= '0;
+        end else if (replay_start && (replay_entry != entry_t'(e))) begin
+          twin_passed_q[e] <= twin_passed_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    twin_turn_wrong_x = 1'b0;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      turn_t distance;
+      distance = turn_t'(entry_t'(entry_t'(e) - offer_entry_q - 1'b1)) + 1'b1;
+      twin_turn_wrong_x |= twin_ready_x[e] &&
+          (int'(twin_passed_q[e]) + int'(distance) > PRT_ENTRIES);
+    end
+  end
+
+  a_fv_prt_replay_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_ready_any_q |-> offer_valid_q)
+  else $error("no replay offered while a complete entry waits");
+
+  a_fv_prt_replay_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_turn_wrong_x)
+  else $error("a complete entry passed over by %0d walks", PRT_ENTRIES);
 
   // ==========================================================================
   // Replay
