@@ -5,6 +5,12 @@
 `ifndef YWS_NUM_LANES
 `define YWS_NUM_LANES 32
 `endif
+`ifndef YWS_L1_PRT_ENTRIES
+`define YWS_L1_PRT_ENTRIES 32
+`endif
+`ifndef YWS_L1_PRT_WAITERS
+`define YWS_L1_PRT_WAITERS 64
+`endif
 
 package yws_l1_pkg;
 
@@ -48,10 +54,12 @@ package yws_l1_pkg;
   localparam int WINDOW_BASE_W = 8;
   localparam int WINDOW_SIZE_W = 9;
 
-  localparam int PRT_ENTRIES = 32;
-  localparam int ENTRY_W = 5;
-  localparam int WAITERS = 64;
-  localparam int WAITER_W = 6;
+  // The table sizes are macros too, so that the PRT can be proved at a
+  // reduced size
+  localparam int PRT_ENTRIES = `YWS_L1_PRT_ENTRIES;
+  localparam int ENTRY_W = $clog2(PRT_ENTRIES);
+  localparam int WAITERS = `YWS_L1_PRT_WAITERS;
+  localparam int WAITER_W = $clog2(WAITERS);
 
   localparam int REQ_DEPTH = 4;
   localparam int MEM_DEPTH = 8;
