@@ -105,7 +105,7 @@ must reject.
 The top-level tests are listed in ``dv/l1/tests/tests.list``. Every directed
 and rule test runs with seeds 1 and 2, the random test with seeds 1 to 4,
 the stress test with seeds 1 and 2 and each performance test with seed 1,
-89 runs in all. A line ending in ``known:`` and a reason marks a known
+107 runs in all. A line ending in ``known:`` and a reason marks a known
 failure, and none is listed.
 
 3.1 Directed
@@ -186,6 +186,27 @@ Test                     Content
 ``write_ack_limit``      Stores stop at 1,016 unacknowledged writes, and a FENCE behind them waits for every acknowledgement
 ``errors_same_cycle``    Request, fill and acknowledge errors placed to reach the log in one cycle or in nearby cycles, and an acknowledge error swept across an ``ERROR_CLEAR``
 ======================== ===================================================================================
+
+3.4 Limits, stalls and races
+----------------------------
+
+These tests drive the block to the limits of the specification and hold its
+ports, so that each cover point of the plan is reached on purpose rather than
+by a random seed. They are listed below.
+
+========================== ===================================================================================
+Test                       Content
+========================== ===================================================================================
+``fill_pair_force``        Hit streams with fills arriving, so that fills pair with accesses on other banks, wait out their limit behind all-bank accesses and fill the fill buffer
+``hold_expire``            The holder of the progress hold never resends, so the hold runs out and passes to the next waiting warp before the old holder
+``wb_stall_records``       The writeback port is held until the block stops accepting loads, then released, and every accepted lane is written back once
+``merge_partial_fill``     A load merges into an entry after one of its fills has arrived, hitting the arrived sector and adding a read
+``reset_busy``             Reset while a FENCE waits, while a hold runs, with the writeback records full and with the memory port stalled, with an acknowledge in every reset
+``resend_gather``          A resend with the same tag is held unaccepted while the other lanes of its load are replayed, and both come back in one writeback
+``accept_stall_full``      The accept port is held until the accept FIFO is full and credits run out, then drained
+``shared_conflict_random`` Every conflict degree from 1 to 32, store and load, on random banks, rows, windows and offsets, each in exactly N passes
+``error_clear_sources``    Errors of all three sources swept across an ``ERROR_CLEAR``, with every error either logged after the clear or cleared
+========================== ===================================================================================
 
 4. Assertions
 =============
@@ -308,4 +329,393 @@ The coverage figures and the hit count of every point are given by
 6. Formal Proofs
 ================
 
-The proof results are given by ``make formal``.
+``make formal`` runs seven proofs of four L1 units under SymbiYosys, beside
+the proofs of the issue engine, each on one line of
+``dv/formal/proofs.list``. Every proof runs unbounded, by k-induction or by
+``abc pdr``, and holds for every reachable state at its size. The proofs of
+the tag unit and the PRT are described first, then those of the memory
+interface and the response unit.
+
+6.1 Tag Unit and PRT
+--------------------
+
+The tag unit ``yws_l1_tag`` and the pending-request table ``yws_l1_prt`` are
+proved under SymbiYosys (``make formal``), each on its own, with the ports of
+the other unit and of the coalescer driven by the harness. Each harness in
+``dv/formal`` resets the unit in its first cycle, registers the access from T1
+to T2 as the lookup does, and states its properties as immediate assertions.
+Every property also exists as a concurrent assertion with the same label in
+the unit's bound checker, where it runs at full size in the lookup unit test
+and in every L1 test. The exception is ``a_fv_tag_entry_reserved``, which
+compares the unit with the harness's own model of the PRT and exists only in
+the harness.
+
+6.1.1 Method
+~~~~~~~~~~~~
+
+Both proofs use ``smtbmc`` with bitwuzla in prove mode, that is k-induction.
+The base case checks every assertion from reset up to the stated depth, and
+the induction step shows that any run of that many cycles in which every
+assertion holds is followed by a cycle in which they still hold. The result
+therefore covers every reachable state, and no proof runs bounded. Several
+assertions are helper invariants that make the properties inductive. They are
+listed in section 6.1.5 with the rest and hold on their own.
+
+The tag proof follows one watched set, chosen freely and held from the first
+cycle, so it covers every set. The harness keeps the PRT entries whose lines
+lie in the watched set, one for each reserved way with its tag, from the
+unit's own allocations and from the releases it drives. The PRT's answer for a
+line of the watched set (entry hit and way) comes from these entries, and for
+every other set it is a free input. The view registered at T1 is compared with
+the flops of the watched set at T2 (``a_view_valid``, ``a_view_reserved``,
+``a_view_plru``, ``a_view_match``), so the forwarding paths of the
+Yucay-WS L1 Microarchitecture (section 5.2) are proved along with the two
+properties.
+
+The PRT harness keeps a model of the waiters built from the unit's own
+choices (the free waiter, the entry allocated or matched, the offered waiter).
+Each waiter is free, listed in one entry at a position counted from that
+entry's head, or in flight between its replay handshake at C and T2. Each
+entry counts the waiters it has taken and those it has handed to C. The
+unit's head, tail and next pointers must agree with the positions: the head of
+an entry not yet walked is at position 0, the tail is at the last position,
+and the link of every other listed waiter leads to the waiter at the next
+position of the same entry. With unique positions and a count of the listed
+waiters per entry, this states that every list runs from its head to its tail,
+holds no cycle and shares no waiter with another list, and that the free mask,
+the lists and the waiters in flight partition the waiters. The count is needed
+because the positions alone bound a list's length only through a chain over
+every waiter. Without it the list task ran for 6 minutes without a result.
+
+The harness also models the two stages after C. A replay taken at C is at T1
+in the next cycle and at T2 in the cycle after, with the entry and last flag it
+was offered with, and it takes the place of any other access there. A free
+access of any kind but ``ACCESS_REPLAY`` fills the stages otherwise.
+
+The PRT proof is split into three tasks. ``l1_prt_lines`` proves that two live
+entries never hold one line and that the match registered at T1 equals the
+table at T2. ``l1_prt_lists`` takes these two properties as assumptions and
+proves the waiter and list properties. The line task uses no list property,
+so the split is sound. ``l1_prt_turns`` proves the replay order on its own,
+following one watched entry.
+
+The replay order gives the bound on a complete entry. The PRT offers a replay
+in every cycle after one in which a complete entry waits
+(``a_fv_prt_replay_busy``), and a waiting entry is started after at most
+``PRT_ENTRIES - 1`` walks of other entries (``a_fv_prt_replay_turn``). An entry
+hands out one waiter per handshake, and it retires two cycles after its last
+handshake, when the last replay passes T2 (``a_fv_prt_walk_end``,
+``a_fv_prt_release_drained``). How long the coalescer holds
+``co_prt_replay_ready_c`` low is outside the PRT and is not bounded here.
+
+6.1.2 Sizes
+~~~~~~~~~~~
+
+The lane count and the PRT's entry and waiter counts are the sizes of
+``yws_l1_pkg`` given by build macros. Both proofs set ``YWS_NUM_LANES`` to 4, so an access can name all four sectors
+with lanes that hit and lanes that miss. The lane count does not reach the
+PRT's properties.
+
+The tag unit is proved with its full array of 64 sets of 4 ways and the hold
+logic of 48 warps. Its sizes are constants of the package, and the proof
+follows one set, so it runs in about a minute at full size.
+
+The PRT proof sets ``YWS_L1_PRT_ENTRIES`` to 4 and ``YWS_L1_PRT_WAITERS`` to
+8, with entry and waiter numbers of 2 and 3 bits, and the harness stops the
+elaboration with an error at any other size. With 4 entries the turn order has entries above and below the last one
+started and wraps, and 8 waiters hold two lists of three with two waiters in
+flight. At the full size of 32 entries and 64 waiters, the induction step of
+the list task did not finish within the runner's limit of 540 s, so that size
+is not in the run.
+
+6.1.3 Assumptions
+~~~~~~~~~~~~~~~~~
+
+Each harness constrains its inputs to the rules below, which the neighbouring
+units follow. No other assumption is made.
+
+====================== ====================================================================================================================
+Proof                  Assumptions
+====================== ====================================================================================================================
+``l1_tag``             A fill and a release in the watched set name a way that holds one of its entries, because the PRT fills and
+                       retires only live entries, whose ways stay reserved until the release (Yucay-WS L1 Interface Specification,
+                       section 4.1). The checker states this as ``a_fill_reserved`` and ``a_release_reserved``. The PRT's answers for
+                       other sets and its closed, complete, requested and free-resource outputs are free.
+``l1_prt_*``           The tag unit allocates only for a global access at T2 whose line has no entry, with a free entry and a free
+                       waiter. It merges only into the entry of a global access that is open and not complete, with a free waiter. It
+                       never allocates and merges in one access, and a store closes only a line with an entry. These are the decision
+                       rules of the Yucay-WS L1 Interface Specification (section 4.2), checked in the tag checker by ``a_one_decision``
+                       and in the PRT checker by ``a_allocate_free``, ``a_merge_open`` and ``a_close_entry``. An access other than a
+                       replay never has kind ``ACCESS_REPLAY``. Fills are free in entry, sectors and error, since the unit checks them
+                       itself.
+``l1_prt_lists``       The line and match properties proved by ``l1_prt_lines`` (``a_line_one_entry``, ``a_match_forwarded``).
+====================== ====================================================================================================================
+
+The two-cycle path of a replay from C to T2 is part of the harness, not an
+assumption. In the L1 it is checked by ``a_replay_tracked``.
+
+6.1.4 Results
+~~~~~~~~~~~~~
+
+The proofs, their sizes and the results of the last run are listed below.
+Times are wall-clock seconds from ``make formal`` on a shared machine under
+load, with two proofs at a time as in CI.
+
+====================== ================================================== ======= ===== ====== =======
+Proof                  Size                                               Engine  Depth Result Time, s
+====================== ================================================== ======= ===== ====== =======
+``l1_tag``             4 lanes, 64 sets, 4 ways, 48 warps                 smtbmc  2     PASS   104
+``l1_prt_lists``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   102
+``l1_prt_lines``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   3
+``l1_prt_turns``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   3
+====================== ================================================== ======= ===== ====== =======
+
+The depth is that of the induction. Every proof holds for every reachable
+state. The proofs found no design error.
+
+Scratch copies of the units show that the proofs fail when the design is
+wrong. A tag unit whose victim search ignores the reserved bits fails
+``a_victim_unreserved`` in the induction, and in a bounded run from reset at
+step 6. A PRT whose merges take no waiter fails ``a_fv_prt_waiter_free`` at
+step 4 from reset. A PRT that always starts the lowest complete entry fails
+``a_fv_prt_replay_turn`` in the induction.
+
+6.1.5 Properties
+~~~~~~~~~~~~~~~~
+
+The properties are listed below by label.
+
+================================= ==================== ==============================================================================================
+Label                             Proof                Property
+================================= ==================== ==============================================================================================
+``a_line_one_way``                ``l1_tag``           A line is never held, reserved or with a valid sector, in two ways of its set
+``a_victim_unreserved``           ``l1_tag``           An allocation never takes a reserved way, as victim or as the line's own way
+``a_view_valid``                  ``l1_tag``           The valid bits registered at T1 equal the set's flops at T2
+``a_view_reserved``               ``l1_tag``           The reserved bits registered at T1 equal the set's flops at T2
+``a_view_plru``                   ``l1_tag``           The pseudo-LRU bits registered at T1 equal the set's flops at T2
+``a_view_match``                  ``l1_tag``           The tag match registered at T1 equals the match on the set's flops at T2
+``a_fv_tag_entry_reserved``       ``l1_tag``           The harness's entries of the watched set are exactly its reserved ways, with their tags
+``a_fv_prt_waiter_free``          ``l1_prt_lists``     A waiter is free in the mask exactly when it is neither listed nor in flight
+``a_fv_prt_waiter_flight``        ``l1_prt_lists``     The waiters in flight are exactly the replays at T1 and T2, distinct, as the unit tracks them
+``a_fv_prt_list_owner``           ``l1_prt_lists``     A listed waiter belongs to a live entry, between the waiters handed out and the list's end
+``a_fv_prt_list_unique``          ``l1_prt_lists``     No two listed waiters hold one position of one entry
+``a_fv_prt_list_count``           ``l1_prt_lists``     An entry lists exactly the waiters it took less those it handed out
+``a_fv_prt_list_link``            ``l1_prt_lists``     The link of a listed waiter other than the last leads to the next waiter of its list
+``a_fv_prt_list_tail``            ``l1_prt_lists``     The tail of an entry with listed waiters is its last waiter
+``a_fv_prt_list_head``            ``l1_prt_lists``     The head of an entry not yet walked is its first waiter, and none has been handed out
+``a_fv_prt_offer``                ``l1_prt_lists``     The offered waiter is the next waiter of a walked entry, flagged last exactly when it is
+``a_fv_prt_walk_complete``        ``l1_prt_lists``     A walked entry is complete
+``a_fv_prt_walk_end``             ``l1_prt_lists``     A walked entry no longer offered has handed out every waiter and has its last replay in flight
+``a_fv_prt_flight_entry``         ``l1_prt_lists``     A replay in flight belongs to a live walked entry, and none follows its entry's last
+``a_fv_prt_release_drained``      ``l1_prt_lists``     An entry retires only after every waiter has left it, with no walk of it open
+``a_fv_prt_push``                 ``l1_prt_lists``     A pushed waiter is free, and it goes to a free entry or to the one matched entry not yet walked
+``a_fv_prt_start``                ``l1_prt_lists``     A walk starts only on a live, complete entry not yet walked, from its head and tail
+``a_line_one_entry``              ``l1_prt_lines``     Two live entries never hold one line
+``a_match_forwarded``             ``l1_prt_lines``     The entry match registered at T1 equals the table at T2
+``a_fv_prt_replay_busy``          ``l1_prt_turns``     A replay is offered in every cycle after one in which a complete entry waits
+``a_fv_prt_replay_turn``          ``l1_prt_turns``     A waiting complete entry is started after at most ``PRT_ENTRIES - 1`` walks of other entries
+================================= ==================== ==============================================================================================
+
+In the checkers every property is checked on every set, entry and waiter at
+full size. The checker form of ``a_fv_prt_replay_turn`` keeps a count of the
+walks passed for each entry, and the checker forms of the list properties
+keep the same model of waiters and positions as the harness, with the stages
+after C taken from the replay handshake.
+
+6.2 Memory Interface and Response Unit
+--------------------------------------
+
+The memory interface (``yws_l1_mem``) and the response unit
+(``yws_l1_resp``) are proved under SymbiYosys with ``make formal``. Each unit
+has a harness in ``dv/formal`` (``yws_fv_l1_mem`` and ``yws_fv_l1_resp``)
+that resets it in the first cycle, drives its ports with constrained free
+inputs and states the properties as immediate assertions. Every property also
+exists as a concurrent assertion with the same label in the unit's bound
+checker (``yws_l1_mem_chk`` and ``yws_l1_resp_chk``), where it runs at full
+size in the response unit testbench and in every L1 top-level test.
+
+6.2.1 Sizes
+~~~~~~~~~~~
+
+The memory interface holds no state whose size depends on it, so its proofs
+run at full size: a request FIFO of 8 entries (``MEM_DEPTH``) of 1,091 bits,
+a 4-bit slot count and a 10-bit write count that refuses new slots above
+1,015 outstanding writes. The response proof sets ``YWS_NUM_LANES`` to 2, the
+smallest count at which a record can gather part of its mask from one access
+and the rest from another while a reject mask holds lanes both set and clear.
+Its 8 records (``RECORDS``), 8 accept slots (``ACCEPT_DEPTH``), 8-entry
+release queue and the warp, tag and destination fields keep their full size.
+
+6.2.2 Method
+~~~~~~~~~~~~
+
+The memory interface is proved in two tasks of one harness. The harness keeps
+three reference counts from the handshakes: FIFO entries (pushes less pops),
+reserved slots (takes at C less pushes and returns at T2) and outstanding
+writes (writes pushed less acknowledgements taken while the count is not
+zero). ``l1_mem_count`` runs ``abc pdr`` and proves that the unit's slot,
+FIFO and write counts equal these references and stay within their limits.
+The write count cannot wrap because a slot is given only while at most 1,015
+writes are outstanding and each reserved slot turns into at most one write,
+so outstanding writes plus reserved slots never exceed 1,023
+(``a_fv_mem_writes_room``).
+
+``l1_mem_order`` follows one freely chosen push to the memory request port,
+with a count of the requests ahead of it, and asserts that it leaves unchanged
+when that count reaches zero. Any push can be the chosen one, so every request
+leaves in push order with its whole record. The FIFO holds 8 records of 1,091
+bits, which ``abc pdr`` would have to handle bit by bit, so this task runs
+``smtbmc`` with bitwuzla in prove mode at depth 2, with three helper
+invariants: the FIFO pointers are apart by the occupancy, the
+followed request has fewer requests ahead of it than the FIFO holds, and the
+FIFO slot at the read pointer plus that count holds the followed request.
+
+The response proof follows two objects. A freely chosen request is followed
+from the command of its last access to the accept port, and its accept must
+carry the request's warp and tag, the OR of the reject lanes of all its
+accesses and the record its first command opened. A freely chosen record
+index is followed through every allocation. The harness marks its data
+complete at D2 of the opening request's last command, or at D2 of an
+ungathered replay, and marks it accepted when the accept of the opening
+request leaves the port, which it finds with its own count of accepts ahead
+rather than from the record field of the FIFO entry. A replay's own record is
+accepted as it opens. The record must then be released exactly once, in the
+first cycle in which both marks hold, and must either be freed in that cycle
+when it holds no lanes or enter the release queue once and be freed when its
+writeback is taken.
+
+``abc pdr`` did not decide the response proof. A run with every property
+stopped at its 900 s limit with 5 of 12 outputs proved, and a run of the
+accept properties alone had not finished after about six minutes. The proof therefore
+runs ``smtbmc`` with bitwuzla in prove mode and states helper invariants on
+the unit's state. Two of them range over every record rather than the
+followed one. A record is in the release queue exactly when it is valid,
+accepted and complete (``a_fv_resp_queue_records``), which bounds the queue
+at 8, and every record's flags, the accepts naming it, the data in D2 and the
+load in progress agree (``a_fv_resp_record_state``). With all of them the
+induction holds at depth 2.
+
+6.2.3 Assumptions
+~~~~~~~~~~~~~~~~~
+
+Each harness constrains its inputs to the rules below, which the coalescer
+and the lookup follow. Each assumption is also a checker assertion, named in
+the table, so it is checked in simulation. Counts that an assumption reads are
+kept in the harness, and no assumption reads a count of the unit.
+
+=============== ================================================================================================================
+Proof           Assumptions
+=============== ================================================================================================================
+``l1_mem_*``    A slot is taken only while ``mem_co_slot_ok_c`` is high (``a_take_when_ok``), because an access whose
+                reservation is not available stays in C. A request is pushed or a slot returned only while a slot taken
+                at C is outstanding (``a_push_reserved``), and never both in one cycle (``a_push_or_return``), because
+                every global access takes one slot and sends at most one request or returns the slot at T2. The memory
+                request ready, the fill port, the fill take and the write acknowledge are free, so an acknowledge with
+                no write outstanding is also covered.
+``l1_resp``     A record or an accept slot is taken only while ``resp_co_record_ok_c`` or ``resp_co_accept_ok_c`` is high
+                (``a_record_take_ok``, ``a_accept_take_ok``). The first command of a load and every replay hold a record
+                reservation (``a_record_consume_reserved``), and the first command of every request holds an accept slot
+                (``a_accept_reserved``), because both are reserved at C. The commands of a request arrive from its first
+                access to its last with no command of another request between them (``a_request_framing``), and carry
+                the request's warp, tag, destination and kind (``a_request_fields``), because every access of a request
+                is decided before any access of the next. Replays, lane masks, data and both port readies are free, and
+                no rule on warps or tags across requests is assumed.
+=============== ================================================================================================================
+
+6.2.4 Results
+~~~~~~~~~~~~~
+
+The proofs, their sizes and the results of the last run are listed below.
+Times are wall-clock seconds on a shared machine, from ``make formal`` with
+two proofs at a time.
+
+================ ================================================= =========== ===== ====== =======
+Proof            Size                                              Engine      Depth Result Time, s
+================ ================================================= =========== ===== ====== =======
+``l1_mem_count`` full size, 8 requests, 10-bit write count         abc pdr     none  PASS   5
+``l1_mem_order`` full size, 8 requests of 1,091 bits               smtbmc      2     PASS   103
+``l1_resp``      2 lanes, 8 records, 8 accept slots                smtbmc      2     PASS   96
+================ ================================================= =========== ===== ====== =======
+
+Both ``smtbmc`` proofs run in prove mode, so their depth is that of the
+induction and every result holds for every reachable state. The whole run,
+these three proofs with the nine proofs of the issue engine, took 642 s
+on the machine of the last run.
+
+Each proof was checked against a scratch copy of the unit with one fault put
+in. With new slots refused only above 1,016 outstanding writes,
+``l1_mem_count`` fails ``a_fv_mem_writes_room`` at step 1,605. With the FIFO
+head taken from the second entry while more than three are held, a bounded run of
+``l1_mem_order`` fails ``a_fv_mem_order`` at step 6. With a record released
+on its last data before its accept has left, a bounded run of ``l1_resp``
+fails ``a_fv_resp_complete_once`` at step 3. With the accept of a load
+naming the record of the previous load, it fails ``a_fv_resp_record_state``
+and ``a_fv_resp_watch_named`` at step 4.
+
+6.2.5 Properties
+~~~~~~~~~~~~~~~~
+
+The properties are listed below by label.
+
+============================ ================================== ===========================================================================================================================================================
+Label                        Proof                              Property
+============================ ================================== ===========================================================================================================================================================
+``a_fv_mem_fifo_count``      ``l1_mem_count``, ``l1_mem_order`` The request FIFO holds exactly the requests pushed and not popped
+``a_fv_mem_slot_count``      ``l1_mem_count``, ``l1_mem_order`` The slot count equals the FIFO entries plus the slots reserved and not yet pushed or returned
+``a_fv_mem_slot_max``        ``l1_mem_count``, ``l1_mem_order`` Entries plus reserved slots never exceed 8
+``a_fv_mem_writes_count``    ``l1_mem_count``                   The write count equals writes pushed less acknowledgements taken, so it never wraps
+``a_fv_mem_writes_max``      ``l1_mem_count``                   At most 1,023 writes are outstanding
+``a_fv_mem_writes_room``     ``l1_mem_count``                   Outstanding writes plus reserved slots never exceed 1,023
+``a_fv_mem_pointer_gap``     ``l1_mem_order``                   The FIFO pointers are apart by the occupancy
+``a_fv_mem_tracked_held``    ``l1_mem_order``                   A followed request stays in the FIFO until it leaves
+``a_fv_mem_tracked_entry``   ``l1_mem_order``                   The FIFO slot of a followed request holds it unchanged
+``a_fv_mem_order``           ``l1_mem_order``                   Requests leave on the memory request port in push order, unchanged
+``a_fv_resp_accept_count``   ``l1_resp``                        The accept FIFO holds the accepts pushed and not popped, and the slot count is the slots not yet used plus the request in progress plus the FIFO, at most 8
+``a_fv_resp_tracked_held``   ``l1_resp``                        A followed accept stays in the FIFO until it leaves
+``a_fv_resp_accept_order``   ``l1_resp``                        Accepts leave in request order with the request's warp, tag and the OR of its rejects, and close the record the request opened
+``a_fv_resp_record_count``   ``l1_resp``                        Record reservations equal takes less consuming commands, and reservations plus records in use never exceed 8
+``a_fv_resp_record_open``    ``l1_resp``                        A record opens only when free
+``a_fv_resp_record_valid``   ``l1_resp``                        A record is valid from its opening to its free
+``a_fv_resp_accept_record``  ``l1_resp``                        A record's accept flag is set exactly when the accept of the request that opened it leaves
+``a_fv_resp_complete_once``  ``l1_resp``                        A record is released exactly once, in the first cycle in which its last data is in and its accept has left
+``a_fv_resp_free_once``      ``l1_resp``                        A record is freed at its release when it has no lanes, otherwise when its writeback is taken, and at no other time
+``a_fv_resp_queue_once``     ``l1_resp``                        A released record with lanes is in the release queue exactly once until its writeback
+``a_fv_resp_queue_count``    ``l1_resp``                        The release queue never holds more than 8 records
+``a_fv_resp_wb_record``      ``l1_resp``                        A writeback is taken only of a queued record, with the warp, tag and destination of the command that opened it
+``a_fv_resp_accept_gap``     ``l1_resp``                        The accept FIFO pointers are apart by the occupancy
+``a_fv_resp_tracked_entry``  ``l1_resp``                        The FIFO slot of a followed accept holds it unchanged
+``a_fv_resp_watch_named``    ``l1_resp``                        A record is named by the accept of its request while that accept is in the FIFO, and by no other
+``a_fv_resp_queue_gap``      ``l1_resp``                        The release queue pointers are apart by its count
+``a_fv_resp_queue_records``  ``l1_resp``                        A record is in the release queue exactly when it is valid, accepted and complete
+``a_fv_resp_record_state``   ``l1_resp``                        Every record's flags, the accepts naming it, its data in D2 and the load in progress agree
+``a_fv_resp_request_reject`` ``l1_resp``                        The reject mask held for the request in progress is the OR of its accesses' rejects
+``a_fv_resp_request_record`` ``l1_resp``                        The load in progress gathers into the record its first command opened
+``a_fv_resp_watch_owned``    ``l1_resp``                        The record of the load in progress has no last data, accept or release yet
+``a_fv_resp_watch_waiting``  ``l1_resp``                        A record whose accept is in the FIFO is not accepted and has its last data
+``a_fv_resp_watch_flags``    ``l1_resp``                        A valid record's accepted and complete flags and its header follow its life
+``a_fv_resp_watch_free``     ``l1_resp``                        A free record has no request, accept, data in D2 or queue entry
+``a_fv_resp_watch_pending``  ``l1_resp``                        Data in D2 completes a record only at its last command, and lands only in a valid record that is not accepted unless it is a replay's own
+============================ ================================== ===========================================================================================================================================================
+
+The checkers follow every request and every record where the harnesses
+follow one. The checker forms of ``a_fv_mem_tracked_held`` and
+``a_fv_mem_tracked_entry`` check the FIFO empty flag and every slot against a
+reference queue of the pushed requests. The checker forms of the
+``a_fv_resp_watch_*`` labels are checked on every record, and the checker
+form of ``a_fv_resp_watch_named`` counts the accepts naming a record without
+placing them in the FIFO.
+
+6.2.6 Open Points
+~~~~~~~~~~~~~~~~~
+
+The proofs cover the record and accept level. That each lane of a record is
+gathered once (``a_lanes_written_once``) and that a replay matches at most one
+record (``a_replay_match_single``) are checked in simulation only. The second
+rests on the rule of the Yucay-WS L1 Interface Specification (section 2.2)
+that a load may reuse the tag of an earlier load only after the earlier
+accept response has been taken. Without that rule, a bounded run of the
+response harness with ``a_replay_match_single`` added finds a replay that
+matches two records at step 4, whose lanes would be written back twice. The
+issue engine keeps the rule, because an LDST instruction holds its collector
+unit until its last accept response, and the L1 requester model waits for
+each accept of a warp as well.
