@@ -236,16 +236,32 @@ pnr:
 
 # Gate-level runs synthesize their own netlist with the flow's synthesis step
 # and the layout configuration, so they need no layout run
+GLS_BLOCKS   ?= engine l1
 GLS_WARPS    ?= 4
 GLS_LANES    ?= 2
 GLS_VARIANTS ?= single
 GLS_CORES    ?= 2
 
+# The lane count is the L1's only size macro, and its line-wide queues, tag
+# array and PRT do not shrink with it. The smoke test reads shared words that
+# only 32 lanes write, so the L1 runs ops_each.
+GLS_L1_LANES ?= 2
+GLS_L1_TEST  ?= ops_each
+
 gls:
-	@for variant in $(GLS_VARIANTS); do \
+	@if [[ -z "$(strip $(GLS_BLOCKS))" || -n "$(filter-out engine l1,$(GLS_BLOCKS))" ]]; then \
+	  echo "gls: GLS_BLOCKS takes engine and l1, got '$(GLS_BLOCKS)'" >&2; exit 2; \
+	fi
+	@status=0; \
+	for variant in $(if $(filter engine,$(GLS_BLOCKS)),$(GLS_VARIANTS)); do \
 	  YWS_NUM_WARPS=$(GLS_WARPS) YWS_NUM_LANES=$(GLS_LANES) NUM_CORES=$(GLS_CORES) \
-	    dv/gls/run.sh $$variant || exit 1; \
-	done
+	    dv/gls/run.sh $$variant || { status=1; break; }; \
+	done; \
+	if [[ -n "$(filter l1,$(GLS_BLOCKS))" ]]; then \
+	  YWS_NUM_LANES=$(GLS_L1_LANES) NUM_CORES=$(GLS_CORES) GLS_L1_TEST=$(GLS_L1_TEST) \
+	    dv/gls/run_l1.sh || status=1; \
+	fi; \
+	exit $$status
 
 # ============================================================================
 # Mutation tests
