@@ -204,8 +204,23 @@ models in `dv/gls/cells` instead of the library's table-based models, because
 Verilator 5.052 updates those tables at the clock edge in a way that lets the
 next flop of a chain take the new value, so a stage is lost.
 `dv/gls/tb_gls_cells.sv` checks both sets of models on flop chains first. On
-the RTL of this README the netlist had 66,230 cells and 19 macros, and all four
+commit `df05db0` the netlist had 66,230 cells and 19 macros, and all four
 steps passed in 12 minutes.
+
+For the L1, `make gls` synthesizes `yws_l1` at 2 lanes in the same way. The
+L1 is reduced by its lane count alone, and its line-wide request queue, tag
+array and pending-request table do not shrink with it, so
+the netlist has 207,238 cells, 64 `fakeram7_256x32` macros and one
+`fakeregfile_64x64` macro. It is checked in Icarus to leave reset from unknown
+values with its valids, readies, credit, interrupt and APB ready and error
+known and low in reset, to return its four credits and to answer an
+identification read. The top-level test `ops_each` is then run on the RTL of
+that size and on the netlist in Verilator, with the checkers left out of the
+netlist build. `smoke` is not used, because it reads shared words that only 32
+lanes write. On commit `325f5de`, whose L1 RTL is that of this README apart
+from the PRT size macros, all five L1 steps passed in 49 minutes, 35 of them
+in Verilator's build of the netlist. `GLS_BLOCKS` selects the engine, the L1
+or both.
 
 ## Measured results
 
