@@ -32,10 +32,23 @@ L1_CHK_SRC   := $(shell cat $(L1_CHK_F) 2>/dev/null)
 L1_TB_SRC    := $(filter-out +%,$(shell cat $(L1_TB_F) 2>/dev/null)) $(wildcard dv/l1/tests/*.svh dv/l1/model/*.sv)
 L1_UNITS     := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/l1/unit/*/tb.f))))
 
-VFLAGS_SIM   := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2
+# Every build compiles under this make, so all builds share its job slots.
+# Generated files are compiled one by one, not in groups, so the compiler
+# cache can reuse every file a change leaves alone.
+VFLAGS_SIM   := --timing --assert -Wno-fatal --x-initial unique --x-assign unique -O2 \
+                --output-groups 0
+
+# Every simulation build carries line, branch and user coverage, so that
+# make coverage reads the data files of the test runs instead of building
+# and running everything a second time
+COV_CONFIG   := dv/coverage/coverage.vlt
+COV_FLAGS    := --coverage-line --coverage-user $(COV_CONFIG)
 # Unit testbenches run briefly, so their C++ is compiled without optimization
 CFLAGS_UNIT  := -CFLAGS -O0
-CFLAGS_TOP   := -CFLAGS -O1
+# The point table of the top level is one setup function of some 30,000
+# calls, which takes gcc half an hour at -O1, so it is split into smaller
+# functions and setup code is built at -O0
+CFLAGS_TOP   := --output-split-cfuncs 2000
 
 .PHONY: all lint elab test unit top model synth mutants mutants-check formal clean help
 all: lint test elab
@@ -111,10 +124,23 @@ L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS)
                    $(addprefix $(BUILD)/l1/unit/,$(addsuffix _asap7/result,$(L1_ASAP7_UNITS)))
 L1_TOP_BIN   := $(BUILD)/l1/top/l1/obj/Vtb_l1
 
-test: $(UNIT_RESULTS) $(TOP_BINS) $(L1_UNIT_RESULTS) $(L1_TOP_BIN)
-	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
-	dv/tools/regress top $(BUILD)/l1/top dv/l1/tests/tests.list $(JOBS)
+# A list runs again when the list or one of its binaries changes
+TOP_RUNS     := $(BUILD)/top/runs.done
+L1_TOP_RUNS  := $(BUILD)/l1/top/runs.done
+
+# Top-level builds take longest, so they are started first
+test: $(L1_TOP_RUNS) $(TOP_RUNS) $(UNIT_RESULTS) $(L1_UNIT_RESULTS)
 	dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list
+
+$(TOP_RUNS): $(TOP_BINS) dv/tests/tests.list dv/tools/regress
+	@rm -f $(BUILD)/top/*/*.result $(BUILD)/top/*/*.dat
+	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
+	@touch $@
+
+$(L1_TOP_RUNS): $(L1_TOP_BIN) dv/l1/tests/tests.list dv/tools/regress
+	@rm -f $(BUILD)/l1/top/*/*.result $(BUILD)/l1/top/*/*.dat
+	dv/tools/regress top $(BUILD)/l1/top dv/l1/tests/tests.list $(JOBS)
+	@touch $@
 
 # Unit testbenches, one per folder under dv/unit
 unit: $(UNIT_RESULTS)
@@ -123,22 +149,26 @@ unit: $(UNIT_RESULTS)
 # cannot name the files of its own folder in a plain prerequisite list
 UNIT_SRC     := $(wildcard dv/unit/*/*.sv dv/model/*.sv)
 
-$(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
+$(BUILD)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC) $(COV_CONFIG)
 	@mkdir -p $(@D)
-	@rm -f $@
-	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_$* \
-	     > $(@D)/build.log 2>&1; then \
-	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	@rm -f $@ $(@D)/coverage.dat
+	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -Mdir $(@D)/obj -f $< \
+	     --top-module tb_$* > $(@D)/build.log 2>&1 \
+	   && $(MAKE) -C $(@D)/obj -f Vtb_$*.mk >> $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 \
+	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
 	 else echo "FAIL unit_$* build" > $@; fi
 	@cat $@
 
-$(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
+$(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC) $(COV_CONFIG)
 	@mkdir -p $(@D)
-	@rm -f $@
-	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 $(PARAMS_DUAL_$*) -Mdir $(@D)/obj -f $< \
-	     --top-module tb_$* > $(@D)/build.log 2>&1; then \
-	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	@rm -f $@ $(@D)/coverage.dat
+	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) $(PARAMS_DUAL_$*) -Mdir $(@D)/obj -f $< \
+	     --top-module tb_$* > $(@D)/build.log 2>&1 \
+	   && $(MAKE) -C $(@D)/obj -f Vtb_$*.mk >> $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 \
+	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log unit_$*_dual $$? > $@; \
 	 else echo "FAIL unit_$*_dual build" > $@; fi
 	@cat $@
@@ -146,22 +176,26 @@ $(BUILD)/unit/%_dual/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(UNIT_SRC)
 # L1 unit testbenches, one per folder under dv/l1/unit
 L1_UNIT_SRC  := $(wildcard dv/l1/unit/*/*.sv)
 
-$(BUILD)/l1/unit/%/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC)
+$(BUILD)/l1/unit/%/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC) $(COV_CONFIG)
 	@mkdir -p $(@D)
-	@rm -f $@
-	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< --top-module tb_l1_$* \
-	     > $(@D)/build.log 2>&1; then \
-	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	@rm -f $@ $(@D)/coverage.dat
+	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -Mdir $(@D)/obj -f $< \
+	     --top-module tb_l1_$* > $(@D)/build.log 2>&1 \
+	   && $(MAKE) -C $(@D)/obj -f Vtb_l1_$*.mk >> $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 \
+	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log l1_unit_$* $$? > $@; \
 	 else echo "FAIL l1_unit_$* build" > $@; fi
 	@cat $@
 
-$(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC)
+$(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC) $(COV_CONFIG)
 	@mkdir -p $(@D)
-	@rm -f $@
-	@if $(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_UNIT) -j 2 -DYWS_ASAP7 -Mdir $(@D)/obj -f $< \
-	     --top-module tb_l1_$* > $(@D)/build.log 2>&1; then \
-	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 > $(@D)/run.log 2>&1; \
+	@rm -f $@ $(@D)/coverage.dat
+	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -DYWS_ASAP7 -Mdir $(@D)/obj -f $< \
+	     --top-module tb_l1_$* > $(@D)/build.log 2>&1 \
+	   && $(MAKE) -C $(@D)/obj -f Vtb_l1_$*.mk >> $(@D)/build.log 2>&1; then \
+	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 \
+	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
 	   dv/tools/regress verdict $(@D)/run.log l1_unit_$*_asap7 $$? > $@; \
 	 else echo "FAIL l1_unit_$*_asap7 build" > $@; fi
 	@cat $@
@@ -171,21 +205,33 @@ $(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_
 # over 20 minutes on at -O1, so the L1 top is compiled at -O0 in small pieces
 CFLAGS_L1_TOP := -CFLAGS -O0 --output-split-cfuncs 500
 
-$(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F)
+$(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F) $(COV_CONFIG)
 	@mkdir -p $(BUILD)/l1/top/l1
-	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_L1_TOP) -j 4 -Mdir $(@D) \
+	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_L1_TOP) -Mdir $(@D) \
 	  -f $(L1_F) -f $(L1_CHK_F) -f $(L1_TB_F) --top-module tb_l1 \
 	  > $(BUILD)/l1/top/l1/build.log 2>&1 || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
+	+$(MAKE) -C $(@D) -f Vtb_l1.mk >> $(BUILD)/l1/top/l1/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
 
 # Top-level tests, listed in dv/tests/tests.list
-top: $(TOP_BINS)
-	dv/tools/regress top $(BUILD)/top dv/tests/tests.list $(JOBS)
+top: $(TOP_RUNS)
 
-$(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
+# The test program is one coroutine of some 125,000 lines, which gcc takes
+# over twenty minutes on at -O1. The files of the testbench's initial blocks
+# are moved to the setup list, so they are compiled at -O0 against the
+# matching precompiled header, and the design stays at -O1.
+$(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_CONFIG)
 	@mkdir -p $(BUILD)/top/$*
-	$(VERILATOR) $(VFLAGS_SIM) $(CFLAGS_TOP) -j 4 $(PARAMS_$*) -Mdir $(@D) \
+	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_TOP) $(PARAMS_$*) -Mdir $(@D) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
 	  > $(BUILD)/top/$*/build.log 2>&1 || (tail -40 $(BUILD)/top/$*/build.log; false)
+	@for file in $$(grep -l '^VlCoroutine Vtb_top_tb_top___eval_initial__' $(@D)/Vtb_top_tb_top__*.cpp); do \
+	   class=$$(basename $$file .cpp); \
+	   sed -i "/^  $$class \\\\$$/d" $(@D)/Vtb_top_classes.mk; \
+	   echo "VM_CLASSES_SLOW += $$class" >> $(@D)/Vtb_top_classes.mk; \
+	 done
+	+$(MAKE) -C $(@D) -f Vtb_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $(BUILD)/top/$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/top/$*/build.log; false)
 
 # ============================================================================
 # Synthesis and timing, full size, run outside CI
@@ -256,64 +302,38 @@ mutants:
 	dv/tools/mutants run --jobs 3
 	dv/tools/mutants --block l1 run --jobs 3
 
-# Rows recorded as killed must still be killed; the table is not touched
+# Rows recorded as killed must still be killed; the table is not touched.
+# The rows of both tables share one pool of jobs.
 mutants-check:
-	@status=0; \
-	 dv/tools/mutants run --check --jobs $(JOBS) || status=1; \
-	 dv/tools/mutants --block l1 run --check --jobs $(JOBS) || status=1; \
-	 exit $$status
+	dv/tools/mutants --block all run --check --jobs $(JOBS)
 
 # ============================================================================
 # Coverage
 # ============================================================================
 
-# Separate builds with line, branch and user coverage, run over the unit
-# testbenches and the whole top-level list of both variants
-COV          := $(BUILD)/cov
-COV_CONFIG   := dv/coverage/coverage.vlt
-COV_FLAGS    := --coverage-line --coverage-user $(COV_CONFIG)
-# The point table of the top level is one setup function of some 30,000
-# calls, which takes gcc half an hour at -O1, so setup code is built at -O0
-# and split into smaller functions.
-COV_CFLAGS_TOP := --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
-COV_UNITS    := $(addprefix $(COV)/unit/,$(addsuffix /result,$(UNITS)))
-COV_TOPS     := $(addprefix $(COV)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
-COV_EXCLUDE  := dv/coverage/exclusions.txt
+# Merged over the unit runs and the top-level runs of make test, each block
+# on its own against its own file list, exclusions and cover labels
+COV            := $(BUILD)/cov
+COV_EXCLUDE    := dv/coverage/exclusions.txt
+COV_EXCLUDE_L1 := dv/coverage/l1_exclusions.txt
+COV_COVERS     := --covers 'rtl/chk/*.sv' --covers 'dv/tb/*.sv'
+COV_COVERS_L1  := --covers 'rtl/l1/chk/*.sv' --covers 'dv/l1/tb/*.sv'
 
 .PHONY: coverage
-coverage: $(COV_TOPS) $(COV_UNITS)
-	@rm -f $(COV)/top/*/*.result $(COV)/top/*/*.dat
-	@grep -vE '^\s*(#|$$)' dv/tests/tests.list | sed 's/ known:.*//' \
-	  | awk -v dir=$(COV)/top '{ print $$0 " +verilator+coverage+file+" dir "/" $$1 "/" $$2 ".dat" }' \
-	  > $(COV)/tests.list
-	dv/tools/regress top $(COV)/top $(COV)/tests.list $(JOBS)
+coverage: $(UNIT_RESULTS) $(TOP_RUNS) $(L1_UNIT_RESULTS) $(L1_TOP_RUNS)
+	@mkdir -p $(COV)
+	@rm -f $(COV)/*.dat $(COV)/*.txt
 	@status=0; \
-	 dv/tools/regress summary $(COV) dv/tests/tests.list || status=1; \
-	 dv/tools/coverage merge $(COV) $(COV)/merged.dat || status=1; \
-	 dv/tools/coverage report $(COV)/merged.dat $(RTL_F) $(COV_EXCLUDE) > $(COV)/report.txt || status=1; \
-	 cat $(COV)/report.txt; \
+	 dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list || status=1; \
+	 dv/tools/coverage merge $(BUILD) $(COV)/engine.dat || status=1; \
+	 dv/tools/coverage report $(COV)/engine.dat $(RTL_F) $(COV_EXCLUDE) --block engine \
+	   $(COV_COVERS) > $(COV)/engine.txt || status=1; \
+	 cat $(COV)/engine.txt; \
+	 dv/tools/coverage merge $(BUILD)/l1 $(COV)/l1.dat || status=1; \
+	 dv/tools/coverage report $(COV)/l1.dat $(L1_F) $(COV_EXCLUDE_L1) --block l1 \
+	   $(COV_COVERS_L1) > $(COV)/l1.txt || status=1; \
+	 cat $(COV)/l1.txt; \
 	 exit $$status
-
-# Every unit build depends on every testbench file, because a pattern
-# cannot name the files of its own folder in a plain prerequisite list
-COV_UNIT_SRC := $(wildcard dv/unit/*/*.sv dv/model/*.sv)
-
-$(COV)/unit/%/result: dv/unit/%/tb.f $(RTL_SRC) $(CHK_SRC) $(COV_CONFIG) $(COV_UNIT_SRC)
-	@mkdir -p $(@D)
-	@rm -f $@ $(@D)/coverage.dat
-	@if $(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -j 2 -Mdir $(@D)/obj -f $< \
-	     --top-module tb_$* > $(@D)/build.log 2>&1; then \
-	   $(@D)/obj/Vtb_$* +verilator+seed+1 +verilator+rand+reset+2 \
-	     +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/run.log 2>&1; \
-	   dv/tools/regress verdict $(@D)/run.log unit_$* $$? > $@; \
-	 else echo "FAIL unit_$* build" > $@; fi
-	@cat $@
-
-$(COV)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_CONFIG)
-	@mkdir -p $(COV)/top/$*
-	$(VERILATOR) $(VFLAGS_SIM) $(COV_FLAGS) $(COV_CFLAGS_TOP) -j 2 $(PARAMS_$*) -Mdir $(@D) \
-	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module tb_top \
-	  > $(COV)/top/$*/build.log 2>&1 || (tail -40 $(COV)/top/$*/build.log; false)
 
 # ============================================================================
 # Formal proofs

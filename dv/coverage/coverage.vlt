@@ -7,3 +7,4 @@
 // Cover properties and covergroups in these files still count
 coverage_off -file "*dv/*"
 coverage_off -file "*rtl/chk/*"
+coverage_off -file "*rtl/l1/chk/*"
