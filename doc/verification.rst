@@ -256,19 +256,37 @@ Two Murphi models check the LDST replay protocol and the scoreboard pipeline
 6.1 Runs
 --------
 
-``make coverage`` builds the unit testbenches and the top-level testbench of
-both variants a second time, with Verilator ``--coverage-line`` and
-``--coverage-user``, in ``build/cov``. It runs every unit testbench and every
-line of ``dv/tests/tests.list`` on both variants, so the coverage run holds
-exactly the tests of ``make test``. Each run writes its own data file. The
-files of the runs that passed are merged with ``verilator_coverage --write``
-and reported by ``dv/tools/coverage``. A run that fails is left out of the
-merge and named in the output, and the target then fails.
+Every simulation build of ``make test`` is made with Verilator
+``--coverage-line`` and ``--coverage-user``, so the coverage data comes from
+the test runs themselves and no test is built or run a second time. Each unit
+testbench and each line of a top-level list writes its own data file next to
+its log. ``make coverage`` merges the data files of the runs that passed with
+``verilator_coverage --write`` and reports the merged file with
+``dv/tools/coverage``. When the runs are missing, or older than their
+binaries or lists, ``make coverage`` builds and runs them first. A run that
+fails is left out of the merge and named in the output, and the target then
+fails.
 
-The figures cover the shipped RTL, which is the list of files in
-``rtl/yws.f``. Points in the checkers and the testbench are left out of the
-line and branch figures. A new RTL file is picked up from the file list
-without any change to the target.
+The issue engine and the L1 are merged and reported apart. Each block is
+judged over the files of its own list, with its own exclusions and cover
+labels, as given below.
+
+====== ========================================================= =================== ================================= =======================
+Block  Runs merged                                               Files counted       Exclusions                        Cover labels searched
+====== ========================================================= =================== ================================= =======================
+Engine Unit testbenches of ``dv/unit``, with the dual builds of  ``rtl/yws.f``       ``dv/coverage/exclusions.txt``    ``rtl/chk``, ``dv/tb``
+       ``writeback`` and ``csr``, and ``dv/tests/tests.list``
+       on both variants
+L1     Unit testbenches of ``dv/l1/unit``, with the ASAP7 build  ``rtl/l1/yws_l1.f`` ``dv/coverage/l1_exclusions.txt`` ``rtl/l1/chk``,
+       of ``ram_1r1w``, and ``dv/l1/tests/tests.list``                                                                 ``dv/l1/tb``
+====== ========================================================= =================== ================================= =======================
+
+Points in the checkers and the testbenches are left out of the line and
+branch figures (``dv/coverage/coverage.vlt``). The files
+``yws_reset_sync.sv``, ``yws_ram_1rw.sv``, ``yws_fifo.sv`` and
+``yws_lowest_set.sv`` are in both lists, and each block counts them over its
+own runs only. A new RTL file is picked up from the file list without any
+change to the target.
 
 6.2 Figures
 -----------
@@ -295,21 +313,23 @@ The figures are computed from the merged data file as follows.
 - Any other point type in an RTL file, an unparsed line of the data file or
   a missing data file of a passing run fails the target.
 
-The total must reach 90 % for lines and 90 % for branches. A miss prints
-the figure and fails the target.
+The total of each block must reach 90 % for lines and 90 % for branches. A
+miss prints the figure and fails the target. ``.ci/run`` counts six checks,
+the lines, branches and cover points of each block.
 
 6.3 Exclusions
 --------------
 
-Exclusions are kept in ``dv/coverage/exclusions.txt``, one line each, as
-file, kind, a text of the source line and the reason. The kind is ``line``
+Exclusions are kept in ``dv/coverage/exclusions.txt`` for the issue engine
+and in ``dv/coverage/l1_exclusions.txt`` for the L1, one line each, as file,
+kind, a text of the source line and the reason. The kind is ``line``
 or ``branch``, optionally with the point's comment (``branch:if``). A point
 is left out when it is of that kind and its source line in that file
 contains the text, so an exclusion follows its line when the file is edited.
 A text written as ``above >> text`` also needs ``above`` in the line before.
 An exclusion that matches no point fails the target. Only code that no
-shipped configuration can reach is excluded. The exclusions are listed
-below.
+shipped configuration can reach is excluded. The L1 has no exclusions. The
+exclusions of the issue engine are listed below.
 
 ==================== ========================================== =============================================================================
 File                 Points                                     Reason
@@ -326,9 +346,12 @@ Every cover point of the test plan is a ``cover property`` in the trailing
 section of a bound checker or a covergroup in the testbench. The hit counts
 are read from the merged data file, because ``get_coverage()`` returns 0 in
 Verilator. Counts of one point over its instances (ports, banks) and runs are
-added. Every point must be hit, and a ``cover property`` label found in
-``rtl/chk`` or ``dv/tb`` but missing from the data fails the target. The
-points are listed below.
+added. Every point in a block's data must be hit. The labels are found by
+scanning the block's checker and testbench files, not taken from a list, so
+a new point is checked as soon as it is written. A ``cover property`` label,
+covergroup name or coverpoint label that is found there but missing from the
+block's data fails the target. The points of the issue engine are listed
+below. The L1 points are listed with the L1 results in section 6.6.
 
 ========================== ====================== ====================================================================================================================
 Point                      Written in             Hit when
@@ -408,6 +431,71 @@ File                  Line Point                           Reason
 ``yws_csr.sv``        319  Fault count saturated           Needs more than four billion faulted warps
 ``yws_stack.sv``      424  Path entry alone at depth 0     Needs a branch whose reconvergence PC is the reserved 0xFFFF_FFFF
 ===================== ==== =============================== ====================================================================
+
+6.6 L1 Results
+--------------
+
+The L1 figures below were measured on commit ``638169e``. All 89 lines of
+``dv/l1/tests/tests.list`` passed (make target ``$(BUILD)/l1/top/runs.done``)
+and were merged with the ``req`` unit testbench, as ``make coverage`` merges
+them. The other six L1 unit runs were not in this merge. Files without points
+are left out of the table, and there are no exclusions.
+
+====================== ========= ===== ========= =====
+File                       Lines     %  Branches     %
+====================== ========= ===== ========= =====
+yws_reset_sync.sv          1 / 1 100.0     2 / 2 100.0
+yws_ram_1rw.sv             1 / 1 100.0     4 / 4 100.0
+yws_fifo.sv                7 / 7 100.0   10 / 10 100.0
+yws_ram_1r1w.sv            2 / 2 100.0     4 / 4 100.0
+yws_l1_store_route.sv      3 / 3 100.0     3 / 4  75.0
+yws_l1_req.sv            30 / 30 100.0   29 / 30  96.7
+yws_l1_coalesce.sv       24 / 25  96.0   27 / 28  96.4
+yws_l1_tag.sv            54 / 54 100.0   70 / 70 100.0
+yws_l1_prt.sv            29 / 29 100.0   64 / 64 100.0
+yws_l1_lookup.sv         10 / 10 100.0   28 / 28 100.0
+yws_l1_data.sv           13 / 13 100.0     8 / 8 100.0
+yws_l1_mem.sv              9 / 9 100.0   18 / 18 100.0
+yws_l1_resp.sv           31 / 31 100.0   44 / 44 100.0
+yws_l1_csr.sv            25 / 28  89.3   15 / 16  93.8
+Total                  239 / 243  98.4 326 / 330  98.8
+====================== ========= ===== ========= =====
+
+Both targets are met. The points that were not hit are listed below. None is
+excluded.
+
+========================= ==== ======================================== ===================================================
+File                      Line Point                                    Note
+========================= ==== ======================================== ===================================================
+``yws_l1_csr.sv``         104  Arms of ``counter_offset``, three lines  The function is only called with a constant index
+                               and one branch (lines 104 to 110)        for each counter
+``yws_l1_coalesce.sv``    84   Line point of ``else if (op_shared)``    Not hit by the list and not analysed yet
+``yws_l1_coalesce.sv``    131  Leaf beyond the lane count               Taken only with one lane or a lane count that is
+                                                                        not a power of two
+``yws_l1_req.sv``         332  Leaf beyond the lane count               As above
+``yws_l1_store_route.sv`` 48   Leaf beyond the lane count               As above
+========================= ==== ======================================== ===================================================
+
+All 13 cover points of the L1 checkers were in the data and hit. The L1
+testbench holds no covergroup.
+
+==================================== =========================
+Point                                Hits
+==================================== =========================
+``c_fill_paired``                    40,776
+``c_fill_urgent``                    19,082
+``c_fence_waits``                    63,347
+``c_head_passes_replay``             725
+``c_shared_full_conflict``           18
+``c_global_uncoalesced``             715
+``c_queue_full``                     295,577
+``c_a_stalled``                      362,610
+``c_window_write``                   1,298
+``c_error_logged``                   11,708
+``c_hold_start``                     4,570
+``c_hold_pass``                      4,303
+``c_hold_expire``                    12
+==================================== =========================
 
 7. Formal Proofs
 ================
