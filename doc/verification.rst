@@ -389,11 +389,12 @@ so the checker port lists stay as they are.
 -----------
 
 The figures below were measured by ``make coverage`` inside ``.ci/run`` on
-commit ``a110624``, with the RTL re-pipelined for the 2,200 ps clock. All nine
-unit testbenches and all 87 top-level runs of ``dv/tests/tests.list`` passed
-and their 96 data files were merged. Files that hold only declarations,
-continuous assignments and instances carry no point and are left out of the
-table. Hits and points are given after the exclusions of section 6.3.
+commit ``638169e``. All 11 unit runs (the dual builds of ``writeback`` and
+``csr`` included) and all 182 top-level runs of ``dv/tests/tests.list``
+passed, and their 193 data files were merged. Files that hold only
+declarations, continuous assignments and instances carry no point and are
+left out of the table. Hits and points are given after the exclusions of
+section 6.3.
 
 ================== ========= ===== ========= =====
 File                   Lines     %  Branches     %
@@ -404,42 +405,40 @@ yws_fifo.sv            7 / 7 100.0   10 / 10 100.0
 yws_age_matrix.sv      4 / 4 100.0     2 / 2 100.0
 yws_ibuf.sv          33 / 33 100.0   38 / 38 100.0
 yws_scoreboard.sv    27 / 27 100.0   22 / 22 100.0
-yws_stack.sv         41 / 41 100.0   51 / 52  98.1
+yws_stack.sv         41 / 41 100.0   52 / 52 100.0
 yws_sched.sv         18 / 18 100.0   22 / 22 100.0
 yws_warp_ctrl.sv     47 / 47 100.0   50 / 50 100.0
-yws_oc_alloc.sv      12 / 12 100.0     2 / 2 100.0
+yws_oc_alloc.sv      18 / 18 100.0     8 / 8 100.0
 yws_oc_units.sv      29 / 29 100.0   32 / 32 100.0
-yws_oc_bank_arb.sv   23 / 23 100.0     4 / 4 100.0
+yws_oc_bank_arb.sv   20 / 20 100.0      none
 yws_oc_xbar.sv         3 / 3 100.0     2 / 2 100.0
 yws_oc_credit.sv       3 / 3 100.0     6 / 6 100.0
 yws_oc_accept.sv     13 / 13 100.0   14 / 14 100.0
 yws_oc_dispatch.sv   13 / 13 100.0   12 / 12 100.0
 yws_collector.sv     20 / 20 100.0     8 / 8 100.0
-yws_rf_bank.sv          none           2 / 2 100.0
-yws_writeback.sv     15 / 15 100.0   24 / 24 100.0
+yws_rf_bank.sv         3 / 3 100.0     8 / 8 100.0
+yws_writeback.sv     13 / 13 100.0   22 / 22 100.0
 yws_csr.sv           33 / 33 100.0   31 / 32  96.9
 yws_top.sv             3 / 3 100.0      none
-Total              346 / 346 100.0 338 / 340  99.4
+Total              350 / 350 100.0 345 / 346  99.7
 ================== ========= ===== ========= =====
 
-Both targets are met and all 23 cover points are hit. The two branch points
-that were not hit are listed below. Neither is excluded.
+Both targets are met and all 23 cover points are hit. The one branch point
+that was not hit is listed below. It is not excluded.
 
 ===================== ==== =============================== ====================================================================
 File                  Line Point                           Reason
 ===================== ==== =============================== ====================================================================
 ``yws_csr.sv``        319  Fault count saturated           Needs more than four billion faulted warps
-``yws_stack.sv``      424  Path entry alone at depth 0     Needs a branch whose reconvergence PC is the reserved 0xFFFF_FFFF
 ===================== ==== =============================== ====================================================================
 
 6.6 L1 Results
 --------------
 
-The L1 figures below were measured on commit ``638169e``. All 89 lines of
-``dv/l1/tests/tests.list`` passed (make target ``$(BUILD)/l1/top/runs.done``)
-and were merged with the ``req`` unit testbench, as ``make coverage`` merges
-them. The other six L1 unit runs were not in this merge. Files without points
-are left out of the table, and there are no exclusions.
+The L1 figures below were measured by ``make coverage`` inside ``.ci/run`` on
+commit ``638169e``. All seven L1 unit runs and all 89 lines of
+``dv/l1/tests/tests.list`` passed, and their 96 data files were merged. Files
+without points are left out of the table, and there are no exclusions.
 
 ====================== ========= ===== ========= =====
 File                       Lines     %  Branches     %
@@ -447,10 +446,10 @@ File                       Lines     %  Branches     %
 yws_reset_sync.sv          1 / 1 100.0     2 / 2 100.0
 yws_ram_1rw.sv             1 / 1 100.0     4 / 4 100.0
 yws_fifo.sv                7 / 7 100.0   10 / 10 100.0
-yws_ram_1r1w.sv            2 / 2 100.0     4 / 4 100.0
+yws_ram_1r1w.sv            6 / 6 100.0     8 / 8 100.0
 yws_l1_store_route.sv      3 / 3 100.0     3 / 4  75.0
 yws_l1_req.sv            30 / 30 100.0   29 / 30  96.7
-yws_l1_coalesce.sv       24 / 25  96.0   27 / 28  96.4
+yws_l1_coalesce.sv       25 / 25 100.0   27 / 28  96.4
 yws_l1_tag.sv            54 / 54 100.0   70 / 70 100.0
 yws_l1_prt.sv            29 / 29 100.0   64 / 64 100.0
 yws_l1_lookup.sv         10 / 10 100.0   28 / 28 100.0
@@ -458,7 +457,7 @@ yws_l1_data.sv           13 / 13 100.0     8 / 8 100.0
 yws_l1_mem.sv              9 / 9 100.0   18 / 18 100.0
 yws_l1_resp.sv           31 / 31 100.0   44 / 44 100.0
 yws_l1_csr.sv            25 / 28  89.3   15 / 16  93.8
-Total                  239 / 243  98.4 326 / 330  98.8
+Total                  244 / 247  98.8 330 / 334  98.8
 ====================== ========= ===== ========= =====
 
 Both targets are met. The points that were not hit are listed below. None is
@@ -469,7 +468,6 @@ File                      Line Point                                    Note
 ========================= ==== ======================================== ===================================================
 ``yws_l1_csr.sv``         104  Arms of ``counter_offset``, three lines  The function is only called with a constant index
                                and one branch (lines 104 to 110)        for each counter
-``yws_l1_coalesce.sv``    84   Line point of ``else if (op_shared)``    Not hit by the list and not analysed yet
 ``yws_l1_coalesce.sv``    131  Leaf beyond the lane count               Taken only with one lane or a lane count that is
                                                                         not a power of two
 ``yws_l1_req.sv``         332  Leaf beyond the lane count               As above
@@ -479,23 +477,23 @@ File                      Line Point                                    Note
 All 13 cover points of the L1 checkers were in the data and hit. The L1
 testbench holds no covergroup.
 
-==================================== =========================
-Point                                Hits
-==================================== =========================
-``c_fill_paired``                    40,776
-``c_fill_urgent``                    19,082
-``c_fence_waits``                    63,347
-``c_head_passes_replay``             725
-``c_shared_full_conflict``           18
-``c_global_uncoalesced``             715
-``c_queue_full``                     295,577
-``c_a_stalled``                      362,610
-``c_window_write``                   1,298
-``c_error_logged``                   11,708
-``c_hold_start``                     4,570
-``c_hold_pass``                      4,303
-``c_hold_expire``                    12
-==================================== =========================
+========================== ======================= ========
+Point                      Written in                  Hits
+========================== ======================= ========
+``c_fill_paired``          ``yws_l1_coalesce_chk``   41,352
+``c_fill_urgent``          ``yws_l1_coalesce_chk``   19,756
+``c_fence_waits``          ``yws_l1_coalesce_chk``   64,563
+``c_head_passes_replay``   ``yws_l1_coalesce_chk``    1,094
+``c_shared_full_conflict`` ``yws_l1_coalesce_chk``       44
+``c_global_uncoalesced``   ``yws_l1_coalesce_chk``      735
+``c_queue_full``           ``yws_l1_req_chk``       295,577
+``c_a_stalled``            ``yws_l1_req_chk``       362,610
+``c_window_write``         ``yws_l1_req_chk``         1,298
+``c_error_logged``         ``yws_l1_req_chk``        11,708
+``c_hold_start``           ``yws_l1_tag_chk``         4,948
+``c_hold_pass``            ``yws_l1_tag_chk``         4,654
+``c_hold_expire``          ``yws_l1_tag_chk``            22
+========================== ======================= ========
 
 7. Formal Proofs
 ================
