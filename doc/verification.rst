@@ -518,7 +518,9 @@ that any run of that many cycles in which every assertion holds is followed
 by a cycle in which they still hold, so the result also covers every
 reachable state. No proof runs bounded. A failed, undecided or timed-out
 proof fails the run, and each proof counts once in the CI total. The runner
-allows 540 s per proof and runs two proofs at a time.
+allows 1,200 s per proof and runs two proofs at a time. In CI the proofs run
+beside the planted-fault builds, which is why the limit is more than twice
+the longest proof run alone (``stack``, 310 s).
 
 The scoreboard issue property is not inductive on its own, because the
 induction step may start in an unreachable state whose dependency mask misses

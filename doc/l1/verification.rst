@@ -425,7 +425,7 @@ The PRT proof sets ``YWS_L1_PRT_ENTRIES`` to 4 and ``YWS_L1_PRT_WAITERS`` to
 elaboration with an error at any other size. With 4 entries the turn order has entries above and below the last one
 started and wraps, and 8 waiters hold two lists of three with two waiters in
 flight. At the full size of 32 entries and 64 waiters, the induction step of
-the list task did not finish within the runner's limit of 540 s, so that size
+the list task did not finish within 540 s, so that size
 is not in the run.
 
 6.1.3 Assumptions
