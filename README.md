@@ -154,14 +154,21 @@ make lint test elab coverage formal mutants-check
 in `dv/tests/tests.list` on both variants and in `dv/l1/tests/tests.list` on
 the L1, and `make elab` reads each whole design with Yosys and fails on a
 latch, a combinational loop or a driver conflict.
-`make coverage` rebuilds every test with Verilator line, branch and user
-coverage, merges the results of both variants and fails below 90 % of lines or
-branches or on a cover point that is not hit (`doc/verification.rst`, section
-6). `make formal` runs the SymbiYosys proofs of `dv/formal` (section 7), none
-of them bounded. Coverage and proofs cover the issue engine only. `make
-mutants-check` rebuilds every planted fault of `doc/mutants.rst` and
-`doc/l1/mutants.rst` recorded as killed and fails if one survives. `.ci/run`
-runs all of these in turn and prints the closing count.
+Every simulation of `make test` is built with Verilator line, branch and
+user coverage, and each run writes its own data file. `make coverage` merges
+the data of the runs that passed, apart for the issue engine and the L1, and
+fails for either block below 90 % of lines or branches or on a cover point
+that is not hit (`doc/verification.rst`, section 6, and
+`doc/l1/verification.rst`, section 5). `make formal` runs the SymbiYosys
+proofs of `dv/formal`, nine of the issue engine and seven of the L1, none of
+them bounded (`doc/verification.rst`, section 7, and `doc/l1/verification.rst`,
+section 6). `make mutants-check` rebuilds every planted fault of
+`doc/mutants.rst` and `doc/l1/mutants.rst` recorded as killed and fails if one
+survives. `.ci/run` runs lint, elaboration and the tests first, then the
+coverage report, and then the planted faults beside the proofs, and prints
+the closing count. It keeps a compiler cache (Debian package `ccache`) in its
+build folder, so a planted fault recompiles only the files of the module it
+changes.
 
 Five targets run outside CI. `make model` runs the Murphi protocol models of
 both blocks with Rumur (Debian package `rumur`). `make mutants` reruns every
