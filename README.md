@@ -247,25 +247,29 @@ The bank-free minimum collection latency is 3 cycles, so the targets allow 4.5
 cycles. The top-level test `collect_min` measures that minimum through the same
 counters and finds exactly 3.0 for one, two and three sources.
 
-Both variants were synthesized at full size by `make synth` on the RTL of
-commit `62d0bef`, the first with the register-file banks registering their own
-requests (OpenROAD flow on ASAP7, hierarchical mapping with the area script),
-and timed at 2,200 ps with the port delays of `syn/constraints.sdc`. The
-netlist is timed twice before placement: as mapped, and after the flow's port
-buffering and `repair_design`, still without placement or wires.
+Both variants were synthesized at full size by `make synth` (OpenROAD flow on
+ASAP7, hierarchical mapping with the area script) and timed at 2,200 ps with
+the port delays of `syn/constraints.sdc`. The single variant was synthesized
+on commit `06379ba`, whose engine RTL is that of this README, and the dual
+variant's netlist is that of the same RTL, synthesized on commit `0804eff`.
+The netlist is timed three times before placement: as mapped, after the
+flow's port buffering and `repair_design`, and after the flow's hold repair,
+still without placement or wires.
 
-| Figure                                        | Single        | Dual          |
-|-----------------------------------------------|---------------|---------------|
-| Cells, macros included                        | 660,068       | 1,783,816     |
-| Area (um2), macros included                   | 178,173       | 290,897       |
-| `fakeram7_256x32` macros                      | 265           | 268           |
-| Worst setup slack, slow corner, mapped (ps)   | -1,533        | -99           |
-| Total negative setup slack, mapped (ps)       | -3,213,575    | -25,565       |
-| Worst setup slack, slow corner, repaired (ps) | +226          | +132          |
-| Total negative setup slack, repaired (ps)     | 0             | 0             |
-| Worst hold slack, fast corner (ps)            | +1.7          | -1.7          |
-| Latches                                       | 0             | 0             |
-| Synthesis run time (min)                      | 25            | 61            |
+| Figure                                             | Single        | Dual          |
+|----------------------------------------------------|---------------|---------------|
+| Cells, macros included                             | 660,068       | 1,783,816     |
+| Area (um2), macros included                        | 178,173       | 290,897       |
+| `fakeram7_256x32` macros                           | 265           | 268           |
+| Worst setup slack, slow corner, mapped (ps)        | -1,533        | -99           |
+| Total negative setup slack, mapped (ps)            | -3,213,575    | -25,565       |
+| Worst setup slack, slow corner, repaired (ps)      | +226          | +132          |
+| Worst setup slack between flops, repaired (ps)     | +356          | +356          |
+| Total negative setup slack, repaired (ps)          | 0             | 0             |
+| Worst hold slack, fast corner, repaired (ps)       | +1.66         | -1.66         |
+| Worst hold slack after the hold repair (ps)        | +1.66         | not finished  |
+| Latches                                            | 0             | 0             |
+| Synthesis run time (min)                           | 30            | 80            |
 
 As mapped, the failing paths are electrical. In the single variant a bank's
 write-valid register drives 137 macro address pins through one inverter, and
@@ -275,11 +279,15 @@ After it, the worst setup path of the single variant is the APB path from
 `apb_ws_paddr_x` to `ws_apb_prdata_x` (+226 ps), and that of the dual variant
 the launch-ready port path from `cta_ws_launch_x` to `ws_cta_launch_ready_x`
 (+132 ps), which the specification makes combinational and which gets 40 % of
-the cycle between the port delays. The hold figures are those of
-the ideal clock. The register-file write data now runs from a bank flop
-straight to a macro pin, which leaves 1.7 ps of hold slack in the single
-variant and 1.7 ps too little in the dual variant (see the known issues). The
-synthesis run times were taken with two other flows running on the machine.
+the cycle between the port delays. The hold figures are those of the ideal
+clock. The register-file write data runs from a bank flop straight to a macro
+pin, which leaves 1.66 ps of hold slack in the single variant, where each flop
+drives two macros, and 1.66 ps too little in the dual variant, where it drives
+one. The single variant has no hold violation, so its hold repair changes
+nothing. In the dual variant the hold repair found 8,192 violating endpoints
+(total -12,166 ps) and had not finished its first pass after 55 minutes, when
+it was stopped to keep memory for the layout runs (see the known issues). The
+run times were taken with two layout flows running on the machine.
 
 `make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps, slow
 corner WC for setup and fast corner BC for hold). Cells are counted after
