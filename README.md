@@ -399,28 +399,31 @@ faults killed.
 ## Known issues
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
-  pass `make pnr` on every unit of both variants. With the port delays
-  budgeted against each unit's clock tree, the single register file passes on
-  its third attempt. The dual register file routes with no DRC violation on
-  its third attempt but misses hold by 9.7 ps at BC after routing. A hold
-  margin at clock tree synthesis, for the routing that follows, is the likely
-  fix. The dual collector's units module fails clock tree synthesis on its
-  second attempt, at the hold repair's buffer limit with 4,846 endpoints left
-  (worst -28 ps), because its pin-bound die spreads the tree's insertion
-  delays over 488 ps. The dual writeback, bank arbiter and crossbar passed
-  clock tree synthesis and were stopped in their first detailed-routing pass,
-  with 768 to 1,433 violations in the part routed, to free the machine for
-  other runs. The dual dispatch module has not been run.
-- Every unit laid out before the budget (the single units other than the
-  register file, and the dual ibuf, scoreboard, warp control, accept, credit
-  and age matrix) must be laid out again under it. The single collector has
-  not been laid out on the current RTL, and its run under the budget was
-  stopped in detailed routing with the others.
-- `make synth` of the dual variant leaves -1.7 ps of hold slack at the fast
+  pass `make pnr` on every unit of both variants. Two units miss after their
+  attempts. The dual register file routes with no DRC violation on its third
+  attempt but misses hold by 9.7 ps at BC after routing, on write-data pins
+  that a bank flop drives directly. A hold margin at clock tree synthesis,
+  for the routing that follows, is the likely fix. The dual collector's units
+  module fails clock tree synthesis on its second attempt, at the hold
+  repair's buffer limit with 4,846 endpoints left (worst -28 ps), because its
+  pin-bound die spreads the tree's insertion delays over 488 ps. A smaller
+  lane count would shrink the die, and has not been tried.
+- Three dual collector modules have no layout under the budget. The bank
+  arbiter and the crossbar passed clock tree synthesis in an earlier run and
+  were stopped in their first detailed-routing pass to free the machine, and
+  the dispatch module has not been run. They are pin-bound like the units
+  module, and each takes about two hours on this machine.
+- The single ibuf, warp control and writeback and the dual ibuf, scoreboard
+  and warp control were laid out before the budget only. Their rows in the
+  table name those commits, and they must be laid out again under it. The
+  single collector's layout under the budget had not finished when this
+  README was written.
+- `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
-  flop drives directly. The single variant keeps +1.7 ps there. `make synth`
-  now runs the flow's hold repair on the unplaced netlist as layout does after
-  clock tree synthesis, and neither variant has been synthesized with it yet.
+  flop drives directly. The flow's hold repair on the unplaced netlist found
+  8,192 such endpoints and did not finish its first pass in 55 minutes on the
+  third attempt, so there is no dual figure after the hold repair. Layout
+  repairs the same pins after clock tree synthesis.
 - The L1's per-warp progress bound is loose. Every waiting warp may hold for
   up to `HOLD_LIMIT` cycles before a given warp's turn, so the specification
   bounds a warp whose rejected lanes lie in one line at 49,248 cycles, and
@@ -433,12 +436,34 @@ faults killed.
 - The L1's full-size synthesis predates the progress-hold change and the hold
   repair of `make synth`, and leaves -1.68 ps of hold slack with the ideal
   clock on waiter-record write-data pins.
-- The L1 has no line and branch coverage, no formal proofs and no layout yet.
-  All 30 of its planted faults have been run. 29 are killed, and L28 survives
-  and is waived with an equivalence proof (`doc/l1/mutants.rst`). The rows of
-  the tag unit and the PRT were run before the progress-hold change and are
-  run again by `make mutants-check`. Its data array and memory interface have
-  no unit testbench of their own and are tested at the top level only.
+- The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
+  and their synthesis passes, but none has been placed and routed. The memory
+  interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs
+  and the tag array, which do not shrink with the lane count, so they stay
+  above the size that routes beside other runs on this machine.
+- The L1's PRT is proved at 4 entries and 8 waiters. At its full size of 32
+  entries and 64 waiters the list proof did not finish within 540 s. The tag
+  unit, the memory interface and the response unit are proved at full size
+  apart from the lane count.
+- A replay matching one writeback record only rests on the rule that a load
+  reuses a tag only after the earlier accept response has been taken. The
+  block does not check its requester for it, and the response checker's
+  `a_replay_match_single` catches a break of the rule in simulation only.
+- Between two progress holds nothing is kept for any warp for up to two
+  cycles, so the entry kept for a holder whose hold runs out can be taken by
+  any warp, not only the next in turn. The specification's wording allows
+  this. `hold_expire` keeps the other warps quiet while the hold passes, so it
+  does not check which warp takes the entry in that gap.
+- The specification does not state how many requests can be inside the L1
+  once their credits have returned. Up to 14 were seen (`accept_stall_full`).
+- All 30 L1 planted faults have been run. 29 are killed, and L28 survives
+  and is waived with an equivalence proof (`doc/l1/mutants.rst`). The L1's
+  data array and memory interface have no unit testbench of their own and are
+  tested at the top level and, for the memory interface, by its proofs.
+- Most L1 top-level tests are written for 32 lanes, and 27 of the 46 fail at
+  2 lanes on their own expectations, none on a checker assertion. The
+  gate-level run therefore uses `ops_each`, and the L1 unit layouts are not
+  simulated at their lane count.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
   flow's port buffering and `repair_design`.
