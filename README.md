@@ -137,8 +137,9 @@ Features:
 
 The L1 is specified in `doc/l1/interface.rst` and described in
 `doc/l1/microarchitecture.rst`. Its design review is `doc/l1/design_review.rst`,
-its protocol models are in `doc/l1/protocol_models.rst` and its planted test
-faults in `doc/l1/mutants.rst`.
+its protocol models are in `doc/l1/protocol_models.rst`, its verification
+plan, cover points and proofs in `doc/l1/verification.rst` and its planted
+test faults in `doc/l1/mutants.rst`.
 
 ## Building and testing
 
