@@ -293,31 +293,31 @@ run times were taken with two layout flows running on the machine.
 `make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps, slow
 corner WC for setup and fast corner BC for hold). Cells are counted after
 synthesis and in the final layout, without filler, tap and decap cells. Each
-row names the commit it was laid out on. The rows of commits `ff234af`,
-`62d0bef` and `844675c` were laid out with port delays taken from the ideal
-clock, before the budget above, and the engine RTL they used is unchanged
-since `62d0bef` except for the collector, which was not laid out again. The
-rows of commits `9a20256` and `22ded62`, whose engine RTL is the same, use the
-budget and were run with two flow threads each, with three other flows
-running. A unit of either variant that has no
-row was not laid out under the budget in time for this README.
+row names the commit it was laid out on, and the engine RTL of every row is
+that of this README. The rows
+of commits `ff234af`, `62d0bef` and `844675c` were laid out with port delays
+taken from the ideal clock, before the budget above. The rows of commits
+`9a20256`, `22ded62` and `06379ba` use the budget, and their engine settings
+in `syn/config.mk` are those of this README. They were run with two to four
+flow threads each, beside other flows and builds, so their run times are
+long. The rows marked not run have no layout under the budget.
 
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
 |---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
-| Single, collector   | ff234af | 28,122 / 27,889           | 0      | 4,023      | 54              | +348                 | +26                 | 0   | 0        | 97             | pass    |
+| Single, collector   | 06379ba | 27,968 / 26,569           | 0      | 3,943      | 53              | +118                 | +13                 | 0   | 0        | 182            | pass    |
 | Single, ibuf        | ff234af | 8,661 / 10,152            | 0      | 1,325      | 40              | +331                 | +48                 | 0   | 0        | 43             | pass    |
 | Single, scoreboard  | ff234af | 4,813 / 5,003             | 0      | 655        | 37              | +766                 | +39                 | 0   | 0        | 20             | pass    |
 | Single, stack       | ff234af | 3,784 / 4,756             | 3      | 1,662      | 22              | +505                 | +10                 | 0   | 0        | 21             | pass    |
-| Single, sched       | ff234af | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 15             | pass    |
+| Single, sched       | 06379ba | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 22             | pass    |
 | Single, warp_ctrl   | ff234af | 5,720 / 6,523             | 0      | 838        | 39              | +642                 | +42                 | 0   | 0        | 42             | pass    |
 | Single, writeback   | 62d0bef | 10,237 / 10,676           | 0      | 1,322      | 37              | +203                 | +40                 | 0   | 0        | 59             | pass    |
-| Single, csr         | ff234af | 2,520 / 3,015             | 0      | 373        | 40              | +240                 | +37                 | 0   | 0        | 13             | pass    |
+| Single, csr         | 06379ba | 2,520 / 2,963             | 0      | 369        | 39              | +242                 | +37                 | 0   | 0        | 16             | pass    |
 | Dual, ibuf          | 844675c | 4,873 / 5,582             | 0      | 738        | 40              | +290                 | +46                 | 0   | 0        | 21             | pass    |
 | Dual, scoreboard    | 844675c | 3,088 / 3,261             | 0      | 406        | 38              | +793                 | +46                 | 0   | 0        | 36             | pass    |
 | Dual, warp_ctrl     | 844675c | 6,333 / 7,195             | 0      | 906        | 39              | +627                 | +42                 | 0   | 0        | 51             | pass    |
-| Dual, oc_accept     | 844675c | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 6              | pass    |
-| Dual, oc_credit     | 844675c | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 4              | pass    |
-| Dual, age_matrix    | 844675c | 933 / 1,225               | 0      | 136        | 42              | +578                 | +55                 | 0   | 0        | 7              | pass    |
+| Dual, oc_accept     | 06379ba | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 11             | pass    |
+| Dual, oc_credit     | 06379ba | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 6              | pass    |
+| Dual, age_matrix    | 06379ba | 933 / 1,225               | 0      | 136        | 42              | +578                 | +54                 | 0   | 0        | 12             | pass    |
 | Single, regfile     | 22ded62 | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,092               | +2.7                | 0   | 0        | 49             | pass    |
 | Dual, regfile       | 22ded62 | 3,049 / 4,657             | 16     | 6,251      | 46              | +1,023               | -9.7                | 0   | 0        | 71             | fail    |
 | Dual, sched         | 9a20256 | 1,322 / 1,787             | 0      | 176        | 16              | +235                 | +44                 | 0   | 0        | 21             | pass    |
@@ -325,6 +325,10 @@ row was not laid out under the budget in time for this README.
 | Dual, csr           | 22ded62 | 2,996 / 3,494             | 0      | 437        | 39              | +98                  | +37                 | 0   | 0        | 35             | pass    |
 | Dual, oc_alloc      | 22ded62 | 973 / 1,331               | 0      | 132        | 45              | +227                 | +52                 | 0   | 0        | 10             | pass    |
 | Dual, oc_units      | 9a20256 | 26,195 / none             | 0      |            | 4               |                      | -28 at CTS          |     |          |                | fail    |
+| Dual, writeback     | 06379ba | 23,280 / 23,124           | 0      | 2,889      | 36              | +62                  | +37                 | 0   | 0        | 151            | pass    |
+| Dual, oc_bank_arb   |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| Dual, oc_xbar       |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| Dual, oc_dispatch   |         |                           |        |            |                 |                      |                     |     |          |                | not run |
 
 No unit has negative total setup slack. The single register file, which
 failed clock tree synthesis twice with ideal-clock port delays, now routes
@@ -416,9 +420,7 @@ faults killed.
   module, and each takes about two hours on this machine.
 - The single ibuf, warp control and writeback and the dual ibuf, scoreboard
   and warp control were laid out before the budget only. Their rows in the
-  table name those commits, and they must be laid out again under it. The
-  single collector's layout under the budget had not finished when this
-  README was written.
+  table name those commits, and they must be laid out again under it.
 - `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
   flop drives directly. The flow's hold repair on the unplaced netlist found
