@@ -235,13 +235,16 @@ Checker                  Checks
 5.1 Runs
 --------
 
-Coverage is measured on a second build of ``tb_l1`` with Verilator
-``--coverage-line`` and ``--coverage-user`` and the configuration of the
-issue engine's coverage build. Every line of ``dv/l1/tests/tests.list`` runs
-with a data file of its own (``+verilator+coverage+file+``), the files of the
-runs that pass are merged with ``verilator_coverage --write``, and
-``dv/tools/coverage report`` gives the line and branch figures over the files
-of ``rtl/l1/yws_l1.f``.
+Every simulation of ``make test`` is built with Verilator ``--coverage-line``
+and ``--coverage-user``, so the L1's unit testbenches (with the ASAP7 build of
+``ram_1r1w``) and every line of ``dv/l1/tests/tests.list`` write a data file of
+their own. ``make coverage`` merges the files of the runs that passed with
+``verilator_coverage --write`` and reports the line and branch figures over
+the files of ``rtl/l1/yws_l1.f``, apart from the issue engine's, with the
+exclusions of ``dv/coverage/l1_exclusions.txt``, which is empty. Every
+``cover property`` label in ``rtl/l1/chk`` must be in the merged data and hit.
+The method is that of the issue engine (Yucay-WS Verification Plan,
+section 6). The block must reach 90 % of its lines and 90 % of its branches.
 
 5.2 Cover points
 ----------------
@@ -323,8 +326,41 @@ Point                            Written in              Hit when
 5.3 Results
 -----------
 
-The coverage figures and the hit count of every point are given by
-``make coverage``.
+The figures below were measured by ``make coverage`` inside ``.ci/run`` on
+commit ``e60909b``, over 7 unit runs and 107 top-level runs, all passing.
+Files that hold only declarations carry no point and are left out.
+
+========================= ========= ===== ========= =====
+File                          Lines     %  Branches     %
+========================= ========= ===== ========= =====
+``yws_reset_sync.sv``         1 / 1 100.0     2 / 2 100.0
+``yws_ram_1rw.sv``            1 / 1 100.0     4 / 4 100.0
+``yws_fifo.sv``               7 / 7 100.0   10 / 10 100.0
+``yws_ram_1r1w.sv``           6 / 6 100.0     8 / 8 100.0
+``yws_l1_store_route.sv``     3 / 3 100.0     3 / 4  75.0
+``yws_l1_req.sv``           30 / 30 100.0   29 / 30  96.7
+``yws_l1_coalesce.sv``      25 / 25 100.0   27 / 28  96.4
+``yws_l1_tag.sv``           54 / 54 100.0   70 / 70 100.0
+``yws_l1_prt.sv``           29 / 29 100.0   64 / 64 100.0
+``yws_l1_lookup.sv``        10 / 10 100.0   28 / 28 100.0
+``yws_l1_data.sv``          13 / 13 100.0     8 / 8 100.0
+``yws_l1_mem.sv``             9 / 9 100.0   18 / 18 100.0
+``yws_l1_resp.sv``          31 / 31 100.0   44 / 44 100.0
+``yws_l1_csr.sv``           25 / 28  89.3   15 / 16  93.8
+Total                     244 / 247  98.8 330 / 334  98.8
+========================= ========= ===== ========= =====
+
+Both targets are met and all 94 cover points are hit. The points that were
+not hit are listed below. None is excluded.
+
+========================== ======= ===================================== ===========================================================================
+File                       Line    Point                                 Reason
+========================== ======= ===================================== ===========================================================================
+``yws_l1_req.sv``          332     Padding lane of the error address     Taken only when the lane count is not a power of two
+``yws_l1_coalesce.sv``     131     Padding lane of the access line       Taken only when the lane count is not a power of two
+``yws_l1_store_route.sv``  48      Padding lane of the store route       Taken only when the lane count is not a power of two
+``yws_l1_csr.sv``          104-110 Arms of ``counter_offset``            Called only with each counter's constant index, not by traffic. Why the last arm alone is counted was not traced
+========================== ======= ===================================== ===========================================================================
 
 6. Formal Proofs
 ================
