@@ -310,7 +310,7 @@ GLS_LANES    ?= 2
 GLS_VARIANTS ?= single
 GLS_CORES    ?= 2
 
-# The lane count is the L1's only size macro, and its line-wide queues, tag
+# The L1 is reduced by its lane count alone, and its line-wide queues, tag
 # array and PRT do not shrink with it. The smoke test reads shared words that
 # only 32 lanes write, so the L1 runs ops_each.
 GLS_L1_LANES ?= 2
