@@ -93,7 +93,7 @@ Draw    Seed                     Units (control, data)
 A unit test passes when its run exits 0, prints the line ``TEST PASSED`` and
 prints no ``%Error``. A mutant is killed only by a failing check, that is a
 testbench check, a bound checker assertion or the testbench cycle watchdog. A
-build error, a wall-clock time-out of 900 s or a simulator error such as a
+build error, a wall-clock time-out of 1,800 s or a simulator error such as a
 loop that does not converge is no kill. A row that does not build, or whose
 line is gone from the RTL, leaves the table.
 
@@ -427,7 +427,7 @@ collector      10     10     0        0        0
 
 Of the 30 kills, 21 came from a testbench check, 8 from a bound checker
 assertion (M12, M13, M15, M16, M19, M20, M23, M25) and one from the testbench
-cycle watchdog (M24, after 200000 cycles). The scheduler rows were run after
+cycle watchdog (M24, after 80,000 cycles). The scheduler rows were run after
 its unit testbench was added, and that testbench also kills both faults when
 its checker is left out. The unmutated RTL passes all eight unit tests with the
 same flags.
@@ -437,8 +437,7 @@ same flags.
 
 A mutant build is a full Verilator build of the unit testbench from the copy,
 so the C++ compile sets the cost. The flags are those of the unit tests in the
-``Makefile`` except that Verilator runs at its default optimization and the
-C++ compiler runs at ``-O0``. ``--timing`` stays because every testbench
+``Makefile`` without coverage, and the C++ compiler runs at ``-O0``. ``--timing`` stays because every testbench
 drives its clock with a delay. The table below gives the measured wall times
 of the unmutated tests on the shared machine, at a load average of 5 to 11.
 
@@ -459,7 +458,9 @@ because the unit runs are short. With three mutants in flight (``xargs -P 3``,
 two compile jobs each) the 18 kills of draw 1 took 417 s of wall time and
 all 28 kills took 925 s, at a load average near 10. The sum of the single
 mutant times was 1166 s for draw 1. M24 alone runs 250 s to 440 s before the
-cycle watchdog kills it, so the wall-clock time-out is set to 900 s.
+cycle watchdog kills it. In CI the rows run beside the proofs at a lower
+priority, where M24 passed 900 s, so the wall-clock time-out is set to
+1,800 s.
 
 6. Continuous Integration
 =========================

@@ -4,7 +4,7 @@
 
 module tb_collector;
 
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 80000;
 
   logic clk;
   logic single_done;
