@@ -232,10 +232,25 @@ or both.
 
 ## Measured results
 
+Each figure below names the make target that measured it and the commit it
+was measured on. The sections that follow give the detail.
+
+| Figure                                  | Make target           | Commit                      | Result                                                      |
+|-----------------------------------------|-----------------------|-----------------------------|-------------------------------------------------------------|
+| Engine issue rate and latency           | `make test` (`perf`)  | `e60909b`                   | single 0.862, dual 1.696 per cycle; latency 4.028 and 4.212 |
+| L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
+| Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
+| L1 full-size synthesis                  | `make synth`          | `9a20256`                   | no negative setup slack; hold -1.68 ps                      |
+| Unit layouts                            | `make pnr`            | per row of the layout table | 19 of 25 engine units pass under the budget; no L1 layout   |
+| Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
+| Gate-level runs                         | `make gls`            | `df05db0`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
+| Planted faults                          | `make mutants-check`  | `e60909b`                   | 57 of 58 recorded kills, M24 timed out (see below)          |
+
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
 window after 2,000 cycles of warm-up), and read from the control-register
-counters.
+counters, on commit `e60909b`.
 
 | Figure                                   | Target       | Single | Dual          |
 |------------------------------------------|--------------|--------|---------------|
@@ -305,16 +320,16 @@ long. The rows marked not run have no layout under the budget.
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
 |---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
 | Single, collector   | 06379ba | 27,968 / 26,569           | 0      | 3,943      | 53              | +118                 | +13                 | 0   | 0        | 182            | pass    |
-| Single, ibuf        | ff234af | 8,661 / 10,152            | 0      | 1,325      | 40              | +331                 | +48                 | 0   | 0        | 43             | pass    |
+| Single, ibuf        | 06379ba | 8,661 / 9,931             | 0      | 1,309      | 40              | +329                 | +48                 | 0   | 0        | 36             | pass    |
 | Single, scoreboard  | 06379ba | 4,813 / 5,000             | 0      | 654        | 37              | +639                 | +39                 | 0   | 0        | 26             | pass    |
 | Single, stack       | 06379ba | 3,784 / 4,254             | 3      | 1,625      | 21              | +508                 | +9.1                | 0   | 0        | 31             | pass    |
 | Single, sched       | 06379ba | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 22             | pass    |
 | Single, warp_ctrl   | ff234af | 5,720 / 6,523             | 0      | 838        | 39              | +642                 | +42                 | 0   | 0        | 42             | pass    |
-| Single, writeback   | 62d0bef | 10,237 / 10,676           | 0      | 1,322      | 37              | +203                 | +40                 | 0   | 0        | 59             | pass    |
+| Single, writeback   | 06379ba | 10,237 / 10,378           | 0      | 1,300      | 37              | +350                 | +41                 | 0   | 0        | 35             | pass    |
 | Single, csr         | 06379ba | 2,520 / 2,963             | 0      | 369        | 39              | +242                 | +37                 | 0   | 0        | 16             | pass    |
-| Dual, ibuf          | 844675c | 4,873 / 5,582             | 0      | 738        | 40              | +290                 | +46                 | 0   | 0        | 21             | pass    |
-| Dual, scoreboard    | 844675c | 3,088 / 3,261             | 0      | 406        | 38              | +793                 | +46                 | 0   | 0        | 36             | pass    |
-| Dual, warp_ctrl     | 844675c | 6,333 / 7,195             | 0      | 906        | 39              | +627                 | +42                 | 0   | 0        | 51             | pass    |
+| Dual, ibuf          | 06379ba | 4,873 / 5,580             | 0      | 737        | 40              | +292                 | +46                 | 0   | 0        | 28             | pass    |
+| Dual, scoreboard    | 06379ba | 3,088 / 3,261             | 0      | 406        | 38              | +686                 | +46                 | 0   | 0        | 16             | pass    |
+| Dual, warp_ctrl     | 06379ba | 6,333 / 7,188             | 0      | 906        | 39              | +545                 | +42                 | 0   | 0        | 24             | pass    |
 | Dual, oc_accept     | 06379ba | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 11             | pass    |
 | Dual, oc_credit     | 06379ba | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 6              | pass    |
 | Dual, age_matrix    | 06379ba | 933 / 1,225               | 0      | 136        | 42              | +578                 | +54                 | 0   | 0        | 12             | pass    |
@@ -352,7 +367,7 @@ specification on its fixed workloads (seed 1), and fail below them.
 | Load hit latency, request to writeback (cycles)     | at most 8, stated | 8        | `perf_latency`     |
 | Streaming load misses, 100-cycle memory (lines per cycle) | at least 0.25 | 0.279  | `perf_miss_stream` |
 
-These figures were measured on commit `acbf261`. The streaming-miss figure was
+These figures were measured on commit `e60909b`. The streaming-miss figure was
 0.201 before the fill wait limit was cut from 4 to 2 cycles. With every cycle
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
@@ -381,25 +396,32 @@ write-data pins that the T2 access register drives directly. That run came
 before `make synth` gained the flow's hold repair, and the L1 has not been
 synthesized since.
 
-`.ci/run` was started on a clean clone of commit `1fc57e9` with an empty home
-directory, on a machine that was also running layout flows and a full-size
-synthesis. Its first step passed in 42 minutes, and the coverage, planted
-fault and proof steps had not finished when this README was written. The
-later commits change documents only. The check mode of `make mutants-check`
-was also run on the L1 rows of the units that the progress-hold and fill-limit
-changes touched (L05 to L18), on that commit, and killed all 14.
+`.ci/run` was run on a clean clone of commit `e60909b` with an empty home
+directory, on a machine that was also running two or three layout flows and
+a full-size timing run. It took 76 minutes (lint, elaboration and tests 28,
+coverage under 1, planted faults beside the proofs 46) and closed with 392
+passed and 1 failed. The failure was the planted fault M24, which the cycle
+watchdog of the collector unit test kills. Its build carried the coverage
+counters of the test builds, and beside the proofs at a lower priority its
+run passed the wall-clock limit of 900 s before the watchdog's 200,000
+cycles. Unit rows are now built without coverage, the limit is 1,800 s and
+the collector test's watchdog fires after 80,000 cycles, more than twice its
+longest passing run (31,575 cycles). After that change the collector unit
+test passed, M24 was killed in 408 s, and of the 48 unit rows run again with
+`make mutants-check` flags, 42 were killed and none survived when this README
+was written, with 6 still running. The 10 top-level L1 rows, whose builds did
+not change, were all killed in the run above. The whole of `.ci/run` has not
+been run since.
 
-| Check                                             | Result                                        |
+| Check                                             | Result on `e60909b`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
 | `make test`, engine: 11 unit and 182 top-level    | 193 passed, 0 failed                          |
-| `make test`, L1: 7 unit and 89 top-level runs     | 96 passed, 0 failed                           |
-| L1 planted faults L01 to L30, one by one          | 29 killed, L28 waived                         |
-
-The previous full run, on commit `4907bb6`, gave lines 100.0 % (350 of 350),
-branches 99.4 % (344 of 346), 23 of 23 cover points, 8 of 9 proofs (`stack`
-cut off at 540 s beside the test builds, and proved alone) and 35 planted
-faults killed.
+| `make test`, L1: 7 unit and 107 top-level runs    | 114 passed, 0 failed                          |
+| `make coverage`, engine                           | lines 100.0 % (350 of 350), branches 99.7 % (345 of 346), 23 of 23 cover points |
+| `make coverage`, L1                               | lines 98.8 % (244 of 247), branches 98.8 % (330 of 334), 94 of 94 cover points |
+| `make formal`, 9 engine and 7 L1 proofs           | 16 passed, 0 failed, none bounded             |
+| `make mutants-check`, 29 engine and 29 L1 rows    | 57 killed, M24 timed out                      |
 
 ## Known issues
 
@@ -418,9 +440,9 @@ faults killed.
   were stopped in their first detailed-routing pass to free the machine, and
   the dispatch module has not been run. They are pin-bound like the units
   module, and each takes about two hours on this machine.
-- The single ibuf, warp control and writeback and the dual ibuf, scoreboard
-  and warp control were laid out before the budget only. Their rows in the
-  table name those commits, and they must be laid out again under it.
+- The single warp control was laid out before the budget only, and its row
+  names that commit. Its layout under the budget was still in detailed
+  routing when this README was written.
 - `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
   flop drives directly. The flow's hold repair on the unplaced netlist found
@@ -467,6 +489,10 @@ faults killed.
   2 lanes on their own expectations, none on a checker assertion. The
   gate-level run therefore uses `ops_each`, and the L1 unit layouts are not
   simulated at their lane count.
+- `.ci/run` has not been shown to finish within 45 minutes. Its last run
+  took 76 minutes on a machine that was also running layout flows, and no run
+  has been made on an otherwise idle machine since the builds were shared
+  between tests and coverage.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
   flow's port buffering and `repair_design`.
