@@ -407,8 +407,8 @@ run passed the wall-clock limit of 900 s before the watchdog's 200,000
 cycles. Unit rows are now built without coverage, the limit is 1,800 s and
 the collector test's watchdog fires after 80,000 cycles, more than twice its
 longest passing run (31,575 cycles). After that change the collector unit
-test passed, M24 was killed in 408 s, and of the 48 unit rows run again with
-`make mutants-check` flags, 42 were killed and none survived when this README
+test passed, M24 was killed in 408 s, and of the 48 unit rows run again in
+the check mode of `dv/tools/mutants`, 42 were killed and none survived when this README
 was written, with 6 still running. The 10 top-level L1 rows, whose builds did
 not change, were all killed in the run above. The whole of `.ci/run` has not
 been run since.
