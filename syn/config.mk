@@ -200,6 +200,14 @@ ifeq ($(YWS_UNIT),regfile)
   export MACRO_BLOCKAGE_HALO = 1
 endif
 
+# In the dual register file each bank flop drives the write-data pins of one
+# macro with no cell between. Those paths met hold after the tree with 99
+# buffers and then lost 9.7 ps in routing, so hold is repaired with a margin
+# at the tree and after global routing.
+ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),dual-regfile)
+  export HOLD_SLACK_MARGIN   = 15
+endif
+
 # The L1 data array's 64 macros take 22,470 um2 before their halos. They are
 # packed as the register file's are, for the same reason, and with the narrow
 # halos take 68 % of the 231 um core that 45 % gives.
