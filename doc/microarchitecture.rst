@@ -232,7 +232,7 @@ Stack                      768 x 96                         9 RAM macros
 Instruction slots          48 x 2 x 142 bits                flops
 Pending-write entries      48 x 6 x 15 bits                 flops
 Collector operands         8 x 3 x 1,024 bits               flops
-Write FIFOs                3 x 4 x 1,079 bits               flops
+Write FIFOs                3 x 4 x 1,076 bits               flops
 Bank request registers     4 x 1,076 bits                   flops
 Dispatch output register   about 3,250 bits                 flops
 ========================== ================================ ================
