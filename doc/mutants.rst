@@ -417,20 +417,20 @@ Unit           Rows   Killed Survived No-build No test
 ibuf           3      3      0        0        0
 scoreboard     2      2      0        0        0
 stack          4      4      0        0        0
-warp_ctrl      4      4      0        0        0
+warp_ctrl      4      3      1        0        0
 writeback      3      3      0        0        0
 csr            2      2      0        0        0
 sched          2      2      0        0        0
 collector      10     10     0        0        0
-**Total**      30     30     0        0        0
+**Total**      30     29     1        0        0
 ============== ====== ====== ======== ======== =======
 
-Of the 30 kills, 21 came from a testbench check, 8 from a bound checker
-assertion (M12, M13, M15, M16, M19, M20, M23, M25) and one from the testbench
-cycle watchdog (M24, after 80,000 cycles). The scheduler rows were run after
-its unit testbench was added, and that testbench also kills both faults when
-its checker is left out. The unmutated RTL passes all eight unit tests with the
-same flags.
+The surviving row is M31, which is waived (section 3.2). Of the 29 kills, 20
+came from a testbench check, 8 from a bound checker assertion (M12, M13, M15,
+M16, M19, M20, M23, M25) and one from the testbench cycle watchdog (M24, after
+80,000 cycles). The scheduler rows were run after its unit testbench was
+added, and that testbench also kills both faults when its checker is left out.
+The unmutated RTL passes all eight unit tests with the same flags.
 
 5. Build and Run Time
 =====================
