@@ -95,6 +95,7 @@ Testbench      Content
 ``ibuf``       Fault causes, CTRL normalization, redirect with responses in flight, launch, random traffic
 ``scoreboard`` Same-cycle fill, issue and release cases, WAW, random traffic at 48 warps
 ``stack``      Nesting to 16 and overflow, merge loop, 32-iteration loop, divergent exits, random events
+``sched``      Launch order, resource and scoreboard terms of the ready rule, reconvergence PC and faults, selection and issue in separate cycles, random traffic
 ``warp_ctrl``  Barriers with exited, late and faulting warps, drain before counting, retire order
 ``collector``  Operand data, read-once, credits, replay of all lanes on one bank, resolver, dual allocation rules
 ``writeback``  Urgent rule in both outcomes, full FIFO under a busy bank, lane groups, every FIFO of every port on one bank, drops of free entries
