@@ -395,7 +395,7 @@ The outcome where two requests meet on one resource is listed below.
 ================================== ===================================================================
 Case                               Outcome
 ================================== ===================================================================
-Bank read and bank write           The read wins unless the write is urgent. A write is urgent when its FIFO is full or its FIFO head has waited 8 cycles.
+Bank read and bank write           The read wins unless the write is urgent. A write is urgent when its FIFO is full with no write in flight or its FIFO head has waited 8 cycles.
 Two writes to one bank             One per cycle, urgent first, then a rotating choice among FIFO heads. The order between different pipes is free.
 Lane groups of one load            Disjoint lanes, written in any order.
 Fill, issue and release            A fill sees an entry allocated in the same cycle and not an entry released in that cycle.

@@ -436,65 +436,9 @@ File                  Line Point                           Reason
 6.6 L1 Results
 --------------
 
-The L1 figures below were measured by ``make coverage`` inside ``.ci/run`` on
-commit ``638169e``. All seven L1 unit runs and all 89 lines of
-``dv/l1/tests/tests.list`` passed, and their 96 data files were merged. Files
-without points are left out of the table, and there are no exclusions.
-
-====================== ========= ===== ========= =====
-File                       Lines     %  Branches     %
-====================== ========= ===== ========= =====
-yws_reset_sync.sv          1 / 1 100.0     2 / 2 100.0
-yws_ram_1rw.sv             1 / 1 100.0     4 / 4 100.0
-yws_fifo.sv                7 / 7 100.0   10 / 10 100.0
-yws_ram_1r1w.sv            6 / 6 100.0     8 / 8 100.0
-yws_l1_store_route.sv      3 / 3 100.0     3 / 4  75.0
-yws_l1_req.sv            30 / 30 100.0   29 / 30  96.7
-yws_l1_coalesce.sv       25 / 25 100.0   27 / 28  96.4
-yws_l1_tag.sv            54 / 54 100.0   70 / 70 100.0
-yws_l1_prt.sv            29 / 29 100.0   64 / 64 100.0
-yws_l1_lookup.sv         10 / 10 100.0   28 / 28 100.0
-yws_l1_data.sv           13 / 13 100.0     8 / 8 100.0
-yws_l1_mem.sv              9 / 9 100.0   18 / 18 100.0
-yws_l1_resp.sv           31 / 31 100.0   44 / 44 100.0
-yws_l1_csr.sv            25 / 28  89.3   15 / 16  93.8
-Total                  244 / 247  98.8 330 / 334  98.8
-====================== ========= ===== ========= =====
-
-Both targets are met. The points that were not hit are listed below. None is
-excluded.
-
-========================= ==== ======================================== ===================================================
-File                      Line Point                                    Note
-========================= ==== ======================================== ===================================================
-``yws_l1_csr.sv``         104  Arms of ``counter_offset``, three lines  The function is only called with a constant index
-                               and one branch (lines 104 to 110)        for each counter
-``yws_l1_coalesce.sv``    131  Leaf beyond the lane count               Taken only with one lane or a lane count that is
-                                                                        not a power of two
-``yws_l1_req.sv``         332  Leaf beyond the lane count               As above
-``yws_l1_store_route.sv`` 48   Leaf beyond the lane count               As above
-========================= ==== ======================================== ===================================================
-
-All 13 cover points of the L1 checkers were in the data and hit. The L1
-testbench holds no covergroup.
-
-========================== ======================= ========
-Point                      Written in                  Hits
-========================== ======================= ========
-``c_fill_paired``          ``yws_l1_coalesce_chk``   41,352
-``c_fill_urgent``          ``yws_l1_coalesce_chk``   19,756
-``c_fence_waits``          ``yws_l1_coalesce_chk``   64,563
-``c_head_passes_replay``   ``yws_l1_coalesce_chk``    1,094
-``c_shared_full_conflict`` ``yws_l1_coalesce_chk``       44
-``c_global_uncoalesced``   ``yws_l1_coalesce_chk``      735
-``c_queue_full``           ``yws_l1_req_chk``       295,577
-``c_a_stalled``            ``yws_l1_req_chk``       362,610
-``c_window_write``         ``yws_l1_req_chk``         1,298
-``c_error_logged``         ``yws_l1_req_chk``        11,708
-``c_hold_start``           ``yws_l1_tag_chk``         4,948
-``c_hold_pass``            ``yws_l1_tag_chk``         4,654
-``c_hold_expire``          ``yws_l1_tag_chk``            22
-========================== ======================= ========
+``make coverage`` reports the L1 apart from the issue engine. Its figures,
+unhit points and cover points are given in the Yucay-WS L1 Verification Plan,
+section 5.3.
 
 7. Formal Proofs
 ================

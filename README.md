@@ -17,25 +17,26 @@ memory `yws_l1`, which is built and tested on its own (see below).
 ## Block diagram
 
 ```
-            launch / retire                     APB3
-                  |                               |
-          +-------v--------+               +------v------+
-          |  warp control  |               |  control    |
-          |  CTA barriers  |               |  registers  |
-          +-------+--------+               +-------------+
-                  |
- fetch  +---------v---------+   per scheduler
- <----->| instruction buffer|---+------------------+
-        +---------+---------+   |                  |
-                  |        +----v-------+   +------v--------+
-                  |        | scoreboard |   | reconvergence |
-                  |        +----+-------+   | stack (RAM)   |
-                  |             |           +------+--------+
-        +---------v-------------v------------------v--------+
-        |   warp scheduler: select (S), then issue (I)      |
-        +------------------------+--------------------------+
-                                 | issue
-        +------------------------v--------------------------+
+            launch / retire                               APB3
+                  |                                         |
+          +-------v--------+                         +------v------+
+          |  warp control  |                         |  control    |
+          |  CTA barriers  |                         |  registers  |
+          +-------+--------+                         +-------------+
+                  | launch
+ fetch  +---------v---------+    redirect    +---------------+
+ <----->| instruction buffer|<---------------| reconvergence |
+        +----+---------+----+                | stack (RAM)   |
+             |         | fill                +---^-------^---+
+             |   +-----v------+                  |       |
+             |   | scoreboard |<--- release      |       |
+             |   +---^---+----+    (writeback)   |       |
+             |       |   |                       |       |
+        +----v-------+---v-----------------------v---+   | branch
+        |  warp scheduler: select (S), issue (I)     |   | outcome
+        +----------------------+---------------------+   |
+                               | issue                   |
+        +----------------------v-------------------------+--+
         | operand collector: units, bank arbiter, crossbar  |---> ALU / SFU / LDST
         | dispatch ports, LDST accept, branch resolver      |<--- credits, accepts
         +------------+-----------------------^--------------+
@@ -57,13 +58,15 @@ memory `yws_l1`, which is built and tested on its own (see below).
   against three sources and one destination. No bit per physical register.
 - Reconvergence stack of 16 entries per warp in RAM, with the skip and merge
   rules of the specification, EXIT while divergent and precise faults.
-- Greedy-then-oldest selection over 48 warps one cycle ahead of issue, from
+- Greedy-then-oldest selection over the scheduler's warps (48, or 24 per
+  scheduler in the dual variant) one cycle ahead of issue, from
   registered state, with the issue checked again in its own cycle, so one
   warp can issue on consecutive cycles. CTA barriers, launch and retire.
 - Register file of 64K 32-bit registers in 1,024-bit rows with warp-swizzled
   placement, on `fakeram7_256x32` macros in synthesis. Each bank registers
-  its read and write requests itself, so every macro pin is driven from a flop
-  of its own bank.
+  its read and write requests itself, so every macro pin is driven from its
+  own bank's flops, the data pins directly and the address and enable pins
+  through one mux or gate.
 - Operand collector with oldest-first bank arbitration, read-once of repeated
   sources, in-order dispatch per warp and credit-based registered dispatch.
 - Write FIFOs where reads win a bank unless the write is urgent, release at
@@ -95,21 +98,21 @@ L2 slice or a memory.
           +---------v---------+  replays  +------------------------+
           |  coalescer, C     |<----------|  pending-request table |
           |  line groups,     |           |  32 entries, 64 waiters|
-          |  shared passes    |<--+       +-----------^------------+
-          +---------+---------+   | fills             |
-                    | access      |                   |
-          +---------v-------------+-------------------+------------+
-          |  lookup, T1 and T2: tags, valid, reserved, pLRU, PRT   |
-          +------+----------------------+-------------------+------+
-                 | bank command         | reads, writes     | accepts, lanes
-          +------v-------+      +-------v----------+  +-----v------------+
-          | data array   |      | memory interface |  | response, W      |
-          | D1, D2       |----->| FIFO of 8, fill  |  | accept FIFO,     |---> accept
-          | 32 banks     | lane | buffer, write    |  | writeback records|---> writeback
-          +--------------+ data | count            |  +------------------+
-                                +--+-----------^---+
-                                   |           |
-                          memory request    fill, write acknowledge
+     +--->|  shared passes    |           +-----------^------------+
+     |    +---------+---------+                       |
+     |              | access, fill                    |
+     |    +---------v---------------------------------+------------+
+     |    |  lookup, T1 and T2: tags, valid, reserved, pLRU, PRT   |
+     |    +------+--------------------+-------------------+--------+
+     |           | requests           | bank command      | accepts, lanes
+     |    +------v-----------+ +------v-------+   +-------v----------+
+     |    | memory interface | | data array   |   | response, W      |
+     +----| FIFO of 8, fill  | | D1, D2       |-->| accept FIFO,     |---> accept
+  fills,  | buffer, write    | | 32 banks     |   | writeback records|---> writeback
+  slots   | count            | +--------------+   +------------------+
+          +--+-----------^---+              lane data
+             |           |
+    memory request    fill, write acknowledge
 ```
 
 Features:
@@ -168,8 +171,9 @@ section 6). `make mutants-check` rebuilds every planted fault of
 survives. `.ci/run` runs lint, elaboration and the tests first, then the
 coverage report, and then the planted faults beside the proofs, and prints
 the closing count. It keeps a compiler cache (Debian package `ccache`) in its
-build folder, so a planted fault recompiles only the files of the module it
-changes.
+build folder, so a top-level planted fault recompiles only the files of the
+module it changes. Unit rows are built without coverage and do not share the
+test builds' cache.
 
 Five targets run outside CI. `make model` runs the Murphi protocol models of
 both blocks with Rumur (Debian package `rumur`). `make mutants` reruns every
@@ -213,7 +217,9 @@ Verilator 5.052 updates those tables at the clock edge in a way that lets the
 next flop of a chain take the new value, so a stage is lost.
 `dv/gls/tb_gls_cells.sv` checks both sets of models on flop chains first. On
 commit `df05db0` the netlist had 66,230 cells and 19 macros, and all four
-steps passed in 12 minutes.
+steps passed in 12 minutes. That commit predates the register-file banks'
+own request flops, so the engine's gate-level run has not been repeated on the
+RTL of this README.
 
 For the L1, `make gls` synthesizes `yws_l1` at 2 lanes in the same way. The
 L1 is reduced by its lane count alone, and its line-wide request queue, tag
@@ -309,8 +315,7 @@ run times were taken with two layout flows running on the machine.
 corner WC for setup and fast corner BC for hold). Cells are counted after
 synthesis and in the final layout, without filler, tap and decap cells. Each
 row names the commit it was laid out on, and the engine RTL of every row is
-that of this README. The rows
-of commits `ff234af`, `62d0bef` and `844675c` were laid out with port delays
+that of this README. The row of commit `ff234af` was laid out with port delays
 taken from the ideal clock, before the budget above. The rows of commits
 `9a20256`, `22ded62` and `06379ba` use the budget, and their engine settings
 in `syn/config.mk` are those of this README. They were run with two to four
@@ -364,7 +369,7 @@ specification on its fixed workloads (seed 1), and fail below them.
 | Coalesced global load hits (requests per cycle)     | at least 0.95     | 1.000    | `perf_hit`         |
 | Conflict-free shared loads and stores (per cycle)   | at least 0.95     | 1.000    | `perf_shared`      |
 | Shared N-way conflicts, N = 1 to 32, passes         | exactly N         | N        | `perf_conflict`    |
-| Load hit latency, request to writeback (cycles)     | at most 8, stated | 8        | `perf_latency`     |
+| Load hit latency, request to writeback (cycles)     | exactly 8         | 8        | `perf_latency`     |
 | Streaming load misses, 100-cycle memory (lines per cycle) | at least 0.25 | 0.279  | `perf_miss_stream` |
 
 These figures were measured on commit `e60909b`. The streaming-miss figure was
