@@ -119,7 +119,7 @@ UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
 TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 
 # The 1R1W wrapper is also run in its ASAP7 build, on the macro model
-L1_ASAP7_UNITS  := ram_1r1w
+L1_ASAP7_UNITS  := ram_1r1w data
 L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS))) \
                    $(addprefix $(BUILD)/l1/unit/,$(addsuffix _asap7/result,$(L1_ASAP7_UNITS)))
 L1_TOP_BIN   := $(BUILD)/l1/top/l1/obj/Vtb_l1
