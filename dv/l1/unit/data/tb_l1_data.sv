@@ -48,11 +48,11 @@ module tb_l1_data
   // Model state
   // ==========================================================================
 
-  word_t      array_word    [NUM_BANKS] [BANK_ROWS];
-  bit         array_known   [NUM_BANKS] [BANK_ROWS];
-  longint     written_cycle [NUM_BANKS] [BANK_ROWS];
-  longint     read_cycle    [NUM_BANKS] [BANK_ROWS];
-  l1_dcmd_t   command_queue [        $];
+  word_t      array_word            [NUM_BANKS] [BANK_ROWS];
+  bit         array_known           [NUM_BANKS] [BANK_ROWS];
+  longint     written_cycle         [NUM_BANKS] [BANK_ROWS];
+  longint     read_cycle            [NUM_BANKS] [BANK_ROWS];
+  l1_dcmd_t   command_queue         [        $];
   expect_t    pending;
   longint     cycle;
   int         seed;
@@ -94,7 +94,7 @@ module tb_l1_data
     return l1_dcmd_t'({$bits(l1_dcmd_t) / 32 + 1{$urandom}});
   endfunction
 
-  // Fields that the enables leave unused carry random bits when junk is on
+  // Unused fields carry random bits, so that a unit reading them is caught
   function automatic l1_dcmd_t idle_command();
     l1_dcmd_t cmd;
     cmd       = junk_enable ? random_bits() : '0;
@@ -113,7 +113,9 @@ module tb_l1_data
   function automatic lane_mask_t random_mask();
     lane_mask_t mask;
     int         percent;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: mask = '1;
       1: begin
         mask = '0;
@@ -137,15 +139,17 @@ module tb_l1_data
 
   function automatic lane_bank_t random_banks();
     lane_bank_t bank;
-    bank_t      pool    [4];
+    bank_t      pool [4];
     bank_t      one;
     foreach (pool[i]) pool[i] = bank_t'($urandom);
     one = bank_t'($urandom);
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: bank = rotated_banks($urandom_range(NUM_BANKS - 1));
       1: for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = one;
       2: for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = pool[$urandom_range(3)];
-      3: for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = bank_t'(NUM_BANKS - 1 - lane % NUM_BANKS);
+      3: for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = bank_t'(~lane);
       default: for (int lane = 0; lane < NUM_LANES; lane++) bank[lane] = bank_t'($urandom);
     endcase
     return bank;
@@ -153,7 +157,9 @@ module tb_l1_data
 
   function automatic bank_mask_t random_words();
     bank_mask_t words;
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: words = '1;
       1: words = bank_mask_t'(1) << $urandom_range(NUM_BANKS - 1);
       2: words = sector_banks(sector_mask_t'(1) << $urandom_range(SECTORS - 1));
@@ -163,12 +169,14 @@ module tb_l1_data
     return words;
   endfunction
 
-  // Rows near the last one written, at the ends of each half, or anywhere
+  // Row choice
   function automatic cache_row_t pick_cache_row();
     int choice = $urandom_range(99);
     if (choice < hot_percent / 2) return last_cache_row;
     if (choice < hot_percent) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: return '0;
         1: return '1;
         2: return cache_row_t'(CACHE_ROWS / 2);
@@ -214,10 +222,10 @@ module tb_l1_data
     return cmd;
   endfunction
 
-  // The store's lanes name its words in turn, as the lanes of a global store do
+  // Lanes of a global store name its words in turn
   function automatic l1_dcmd_t global_write(cache_row_t row, bank_mask_t words, line_data_t data);
     l1_dcmd_t cmd = idle_command();
-    int       named[$];
+    int       named                [$];
     for (int b = 0; b < NUM_BANKS; b++) if (words[b]) named.push_back(b);
     cmd.write  = 1'b1;
     cmd.shared = 1'b0;
@@ -259,7 +267,7 @@ module tb_l1_data
     return with_fill(idle_command(), row, sectors, data);
   endfunction
 
-  // Sectors none of whose banks the access's lanes name
+  // Sectors clear of the access
   function automatic sector_mask_t free_sectors(l1_dcmd_t cmd);
     bank_mask_t used;
     used = (cmd.read || cmd.write) ? lane_banks(cmd.lanes, cmd.bank) : '0;
@@ -271,7 +279,7 @@ module tb_l1_data
   // Command rules
   // ==========================================================================
 
-  // The rules every command from T2 keeps. A broken one is a testbench bug.
+  // Rules every command from T2 keeps. A broken one is a testbench bug.
   function automatic string command_fault(l1_dcmd_t cmd);
     bank_mask_t lane_bank_mask = lane_banks(cmd.lanes, cmd.bank);
     bank_mask_t fill_banks = cmd.fill ? sector_banks(cmd.fill_sectors) : '0;
@@ -339,10 +347,10 @@ module tb_l1_data
         int b;
         int row;
         if (!cmd.lanes[lane]) continue;
-        b   = int'(cmd.bank[lane]);
+        b = int'(cmd.bank[lane]);
         row = lane_row(cmd, lane);
         pending.known[lane] = array_known[b][row];
-        pending.data[lane]  = array_word[b][row];
+        pending.data[lane] = array_word[b][row];
         if (written_cycle[b][row] == cycle - 1) read_after_write++;
         read_cycle[b][row] = cycle;
       end
@@ -383,11 +391,13 @@ module tb_l1_data
     end
   endtask
 
-  // The word of each read lane in D2, in the cycle after its command
+  // Lane words in D2
   task automatic check_read();
     l1_dcmd_t cmd;
+    string    half;
     if (!pending.valid) return;
-    cmd = pending.cmd;
+    cmd  = pending.cmd;
+    half = cmd.shared ? "shared" : "cache";
     reads_checked++;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (!cmd.lanes[lane] || !pending.known[lane]) continue;
@@ -396,9 +406,9 @@ module tb_l1_data
       if (data_resp_lanes_d2[lane] !== pending.data[lane]) begin
         errors++;
         if (errors <= MISMATCH_PRINTS) begin
-          $display("MISMATCH seed %0d cycle %0d: lane %0d bank %0d row %0d (%s), expected %h, seen %h",
-                   seed, pending.cycle, lane, cmd.bank[lane], lane_row(cmd, lane),
-                   cmd.shared ? "shared" : "cache", pending.data[lane], data_resp_lanes_d2[lane]);
+          $display("MISMATCH seed %0d cycle %0d: lane %0d bank %0d row %0d (%s)", seed,
+                   pending.cycle, lane, cmd.bank[lane], lane_row(cmd, lane), half);
+          $display("  expected %h, seen %h", pending.data[lane], data_resp_lanes_d2[lane]);
         end
       end
     end
@@ -513,8 +523,7 @@ module tb_l1_data
     command_queue.push_back(cmd);
   endtask
 
-  // Every row of every bank read back, lanes rotated so that each lane
-  // meets every bank
+  // Read-back of every row
   task automatic sweep(string name);
     int errors_before = errors;
     for (int row = 0; row < CACHE_ROWS; row++) begin
@@ -548,7 +557,7 @@ module tb_l1_data
   // Directed cases
   // ==========================================================================
 
-  // Whole-line fills of every cache row, each read back in the next cycle
+  // Whole-line fills
   task automatic test_fill_lines();
     for (int row = 0; row < CACHE_ROWS; row++) begin
       send(fill_alone(cache_row_t'(row), '1, random_line()));
@@ -557,8 +566,7 @@ module tb_l1_data
     drain("fill lines");
   endtask
 
-  // Shared stores to every bank of every shared row, each read back in the
-  // next cycle through other lanes
+  // Shared rows
   task automatic test_shared_rows();
     for (int row = 0; row < SHARED_ROWS; row++) begin
       lane_row_t rows;
@@ -569,8 +577,7 @@ module tb_l1_data
     drain("shared rows");
   endtask
 
-  // Every bank alone: all lanes on its word, then one word written and the
-  // whole row read back
+  // Every bank alone
   task automatic test_banks();
     for (int b = 0; b < NUM_BANKS; b++) begin
       lane_bank_t  one;
@@ -592,11 +599,16 @@ module tb_l1_data
     drain("banks");
   endtask
 
-  // First and last rows of each half, the middle of the cache half, and the
-  // cache and shared halves of one bank in turn
+  // Row boundaries
   task automatic test_row_bounds();
-    int rows[6] = '{0, CACHE_ROWS / 2 - 1, CACHE_ROWS / 2, CACHE_ROWS - 1, SHARED_BASE,
-                    BANK_ROWS - 1};
+    int rows[6] = '{
+        0,
+        CACHE_ROWS / 2 - 1,
+        CACHE_ROWS / 2,
+        CACHE_ROWS - 1,
+        SHARED_BASE,
+        BANK_ROWS - 1
+    };
     for (int pass = 0; pass < 4; pass++) begin
       foreach (rows[i]) begin
         if (rows[i] < SHARED_BASE) begin
@@ -610,12 +622,12 @@ module tb_l1_data
         end
       end
       for (int k = 0; k < 12; k++) begin
-        int        row = rows[(k * 5 + pass) % 6];
+        int        row = rows[(k*5+pass)%6];
         lane_row_t srow;
         if (row < SHARED_BASE) begin
           send(global_read(cache_row_t'(row), '1, rotated_banks(k)));
         end else begin
-          for (int lane = 0; lane < NUM_LANES; lane++) srow[lane] = shared_row_t'(row - SHARED_BASE);
+          srow = {NUM_LANES{shared_row_t'(row - SHARED_BASE)}};
           send(shared_read('1, rotated_banks(k), srow));
         end
       end
@@ -635,8 +647,7 @@ module tb_l1_data
     drain("row bounds");
   endtask
 
-  // Word masks on global writes: each word alone, each sector, alternate
-  // words and random masks, with the other words left as they were
+  // Word masks
   task automatic test_word_masks();
     cache_row_t row;
     for (int k = 0; k < 8; k++) begin
@@ -662,8 +673,7 @@ module tb_l1_data
     drain("word masks");
   endtask
 
-  // Read after write and write after read of one word in consecutive
-  // cycles, and two writes back to back
+  // Read and write order
   task automatic test_read_write_order();
     for (int k = 0; k < 64; k++) begin
       cache_row_t row = cache_row_t'($urandom);
@@ -683,9 +693,7 @@ module tb_l1_data
     drain("read and write order");
   endtask
 
-  // A fill beside a read or a write in other banks of the same row and of
-  // other rows, a fill read in the next cycle, and a read of the old line
-  // in the cycle before its fill
+  // Fills beside accesses
   task automatic test_fill_beside();
     for (int k = 0; k < 64; k++) begin
       cache_row_t   row = cache_row_t'($urandom);
@@ -722,12 +730,11 @@ module tb_l1_data
     drain("fill beside an access");
   endtask
 
-  // The passes of an N-way shared conflict in one bank: pass p serves every
-  // lane on row p, and broadcast lanes share one word
+  // Passes of an N-way conflict
   task automatic test_shared_passes();
     for (int n = 1; n <= NUM_LANES; n++) begin
       bank_t       b = bank_t'((5 * n) % NUM_BANKS);
-      int          order[$];
+      int          order                            [$];
       shared_row_t base = shared_row_t'($urandom);
       for (int lane = 0; lane < NUM_LANES; lane++) order.push_back(lane);
       order.shuffle();
@@ -755,7 +762,7 @@ module tb_l1_data
       end
     end
 
-    // One pass over every bank, each bank on a row of its own
+    // Passes over every bank
     for (int k = 0; k < 64; k++) begin
       lane_bank_t bank = random_banks();
       lane_row_t  rows = rows_by_bank(bank);
@@ -766,7 +773,7 @@ module tb_l1_data
     drain("shared passes");
   endtask
 
-  // Idle commands with random bits in every field but the enables
+  // Idle commands
   task automatic test_idle();
     bit junk = junk_enable;
     junk_enable = 1'b1;
@@ -834,7 +841,7 @@ module tb_l1_data
     test_idle();
     sweep("sweep after the directed cases");
 
-    // Random traffic in three mixes
+    // Random traffic
     set_knobs(45, 35, 40, 40, 40);
     test_random(8000);
     set_knobs(70, 20, 70, 20, 70);
@@ -843,7 +850,7 @@ module tb_l1_data
     test_random(6000);
     sweep("sweep after random traffic");
 
-    // The RAM is not reset, so its words survive a reset in mid-traffic
+    // RAM words are not reset, so they must survive a reset in mid-traffic
     set_knobs(45, 35, 40, 40, 40);
     random_enable = 1'b1;
     repeat (500) @(negedge clk);
@@ -857,8 +864,9 @@ module tb_l1_data
              commands, reads_checked, lanes_checked, shared_lanes_checked, words_written);
     $display("%0d fills (%0d whole lines, %0d beside an access, %0d in the access's row)",
              fills_done, fill_lines, fills_beside_access, fills_beside_same_row);
-    $display("%0d reads after a write, %0d writes after a read, %0d broadcast reads, %0d half switches",
-             read_after_write, write_after_read, broadcast_reads, half_switches);
+    $display("%0d reads after a write, %0d writes after a read", read_after_write,
+             write_after_read);
+    $display("%0d broadcast reads, %0d switches between halves", broadcast_reads, half_switches);
     if (read_after_write < 1000 || write_after_read < 1000 || fills_beside_same_row < 50 ||
         fill_lines < CACHE_ROWS || broadcast_reads < 100 || half_switches < 1000 ||
         shared_lanes_checked < 10000 || resets_done != 1) begin
