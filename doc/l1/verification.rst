@@ -93,6 +93,7 @@ Testbench      Content
 ``resp``       Hit latency and throughput, uncoalesced loads with the writeback port held, replays gathering into a held record, record capacity after traffic
 ``csr``        Every register and unaligned addresses for read and write, counters, clears meeting events and errors
 ``ram_1r1w``   Every address written and read, read and write of one address in one cycle, random traffic, in the behavioural build and in the ASAP7 macro build (``ram_1r1w_asap7``)
+``data``       Whole-line fills and shared stores of every row, every bank alone, the first and last rows of both halves, word masks, read after write and write after read of one word in consecutive cycles, fills beside reads and writes in the same row, the passes of N-way shared conflicts, idle commands with random fields, random traffic and a reset in traffic, in the behavioural build and in the ASAP7 macro build (``data_asap7``)
 ============== =============================================================================================
 
 The reference model has a self-test of its own (``tb_l1_model``), which
