@@ -118,7 +118,8 @@ UNIT_RESULTS := $(addprefix $(BUILD)/unit/,$(addsuffix /result,$(UNITS))) \
                 $(addprefix $(BUILD)/unit/,$(addsuffix _dual/result,$(DUAL_UNITS)))
 TOP_BINS     := $(addprefix $(BUILD)/top/,$(addsuffix /obj/Vtb_top,$(VARIANTS)))
 
-# The 1R1W wrapper is also run in its ASAP7 build, on the macro model
+# The 1R1W wrapper and the data array also run in their ASAP7 builds, on the
+# macro models
 L1_ASAP7_UNITS  := ram_1r1w data
 L1_UNIT_RESULTS := $(addprefix $(BUILD)/l1/unit/,$(addsuffix /result,$(L1_UNITS))) \
                    $(addprefix $(BUILD)/l1/unit/,$(addsuffix _asap7/result,$(L1_ASAP7_UNITS)))

@@ -237,8 +237,8 @@ Checker                  Checks
 --------
 
 Every simulation of ``make test`` is built with Verilator ``--coverage-line``
-and ``--coverage-user``, so the L1's unit testbenches (with the ASAP7 build of
-``ram_1r1w``) and every line of ``dv/l1/tests/tests.list`` write a data file of
+and ``--coverage-user``, so the L1's unit testbenches (with the ASAP7 builds of
+``ram_1r1w`` and ``data``) and every line of ``dv/l1/tests/tests.list`` write a data file of
 their own. ``make coverage`` merges the files of the runs that passed with
 ``verilator_coverage --write`` and reports the line and branch figures over
 the files of ``rtl/l1/yws_l1.f``, apart from the issue engine's, with the
