@@ -314,13 +314,12 @@ run times were taken with two layout flows running on the machine.
 `make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps, slow
 corner WC for setup and fast corner BC for hold). Cells are counted after
 synthesis and in the final layout, without filler, tap and decap cells. Each
-row names the commit it was laid out on, and the engine RTL of every row is
-that of this README. The row of commit `ff234af` was laid out with port delays
-taken from the ideal clock, before the budget above. The rows of commits
-`9a20256`, `22ded62` and `06379ba` use the budget, and their engine settings
-in `syn/config.mk` are those of this README. They were run with two to four
-flow threads each, beside other flows and builds, so their run times are
-long. The rows marked not run have no layout under the budget.
+row names the commit it was laid out on. The engine RTL of every row is that
+of this README, every row uses the budget above, and the engine settings in
+`syn/config.mk` are those of this README, apart from the dual register file's
+hold margin, which its row predates. The rows were run with two to four flow
+threads each, beside other flows and builds, so their run times are long. The
+rows marked not run have no layout under the budget.
 
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
 |---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
@@ -329,7 +328,7 @@ long. The rows marked not run have no layout under the budget.
 | Single, scoreboard  | 06379ba | 4,813 / 5,000             | 0      | 654        | 37              | +639                 | +39                 | 0   | 0        | 26             | pass    |
 | Single, stack       | 06379ba | 3,784 / 4,254             | 3      | 1,625      | 21              | +508                 | +9.1                | 0   | 0        | 31             | pass    |
 | Single, sched       | 06379ba | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 22             | pass    |
-| Single, warp_ctrl   | ff234af | 5,720 / 6,523             | 0      | 838        | 39              | +642                 | +42                 | 0   | 0        | 42             | pass    |
+| Single, warp_ctrl   | 679c2f6 | 5,720 / 6,514             | 0      | 837        | 39              | +656                 | +42                 | 0   | 0        | 60             | pass    |
 | Single, writeback   | 06379ba | 10,237 / 10,378           | 0      | 1,300      | 37              | +350                 | +41                 | 0   | 0        | 35             | pass    |
 | Single, csr         | 06379ba | 2,520 / 2,963             | 0      | 369        | 39              | +242                 | +37                 | 0   | 0        | 16             | pass    |
 | Dual, ibuf          | 06379ba | 4,873 / 5,580             | 0      | 737        | 40              | +292                 | +46                 | 0   | 0        | 28             | pass    |
