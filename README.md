@@ -247,7 +247,7 @@ was measured on. The sections that follow give the detail.
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
 | L1 full-size synthesis                  | `make synth`          | `9a20256`                   | no negative setup slack; hold -1.68 ps                      |
-| Unit layouts                            | `make pnr`            | per row of the layout table | 19 of 25 engine units pass under the budget; no L1 layout   |
+| Unit layouts                            | `make pnr`            | per row of the layout table | 20 of 25 engine units pass under the budget; no L1 layout   |
 | Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `df05db0`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
@@ -444,9 +444,6 @@ been run since.
   were stopped in their first detailed-routing pass to free the machine, and
   the dispatch module has not been run. They are pin-bound like the units
   module, and each takes about two hours on this machine.
-- The single warp control was laid out before the budget only, and its row
-  names that commit. Its layout under the budget was still in detailed
-  routing when this README was written.
 - `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
   flop drives directly. The flow's hold repair on the unplaced netlist found
