@@ -18,6 +18,11 @@ module yws_l1_data
     output lane_data_t data_resp_lanes_d2
 );
 
+  // Cache rows must stay in the lower half of every bank
+  if (CACHE_ROWS > BANK_ROWS / 2) begin : g_rows_check
+    $error("%0d cache rows do not fit below the shared rows", CACHE_ROWS);
+  end
+
   l1_dcmd_t cmd_d1;
 
   assign cmd_d1 = tag_data_cmd_t2;
@@ -78,11 +83,11 @@ module yws_l1_data
 
     always_comb begin
       if (fill_bank_d1[b]) begin
-        row = {1'b0, cmd_d1.fill_row};
+        row = bank_row_t'(cmd_d1.fill_row);
       end else if (cmd_d1.shared) begin
         row = {1'b1, shared_row_d1[b]};
       end else begin
-        row = {1'b0, cmd_d1.row};
+        row = bank_row_t'(cmd_d1.row);
       end
     end
 

@@ -59,6 +59,14 @@ module yws_l1_mem
   typedef logic [SLOT_W-1:0] slot_count_t;
   typedef logic [WRITES_W-1:0] writes_count_t;
 
+  // The FIFO pointers wrap by themselves only at a power of two
+  if (MEM_DEPTH < 2 || MEM_DEPTH != (1 << $clog2(MEM_DEPTH))) begin : g_req_depth_check
+    $error("memory request FIFO depth %0d is not a power of two of at least 2", MEM_DEPTH);
+  end
+  if (FILL_DEPTH < 2 || FILL_DEPTH != (1 << $clog2(FILL_DEPTH))) begin : g_fill_depth_check
+    $error("fill buffer depth %0d is not a power of two of at least 2", FILL_DEPTH);
+  end
+
   // ==========================================================================
   // Memory request FIFO
   // ==========================================================================

@@ -11,6 +11,15 @@
 `ifndef YWS_L1_PRT_WAITERS
 `define YWS_L1_PRT_WAITERS 64
 `endif
+`ifndef YWS_L1_SETS
+`define YWS_L1_SETS 64
+`endif
+`ifndef YWS_L1_MEM_DEPTH
+`define YWS_L1_MEM_DEPTH 8
+`endif
+`ifndef YWS_L1_FILL_DEPTH
+`define YWS_L1_FILL_DEPTH 2
+`endif
 
 package yws_l1_pkg;
 
@@ -23,8 +32,8 @@ package yws_l1_pkg;
   localparam int NUM_LANES = `YWS_NUM_LANES;
   localparam int LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
 
-  localparam int WARP_W = 6;
   localparam int NUM_WARPS = 48;
+  localparam int WARP_W = $clog2(NUM_WARPS);
   localparam int TAG_W = 3;
   localparam int DST_W = 8;
   localparam int OPCODE_W = 6;
@@ -32,27 +41,32 @@ package yws_l1_pkg;
   localparam int DATA_W = 32;
 
   localparam int NUM_BANKS = 32;
-  localparam int BANK_W = 5;
+  localparam int BANK_W = $clog2(NUM_BANKS);
   localparam int BANK_ROWS = 512;
-  localparam int BANK_ROW_W = 9;
-  localparam int OFFSET_W = 7;
+  localparam int BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int OFFSET_W = BANK_W + $clog2(DATA_W / 8);
   localparam int LINE_W = ADDR_W - OFFSET_W;
   localparam int SECTORS = 4;
   localparam int WORDS_PER_SECTOR = NUM_BANKS / SECTORS;
 
-  localparam int SETS = 64;
-  localparam int SET_W = 6;
+  // The set count and the FIFO depths below are macros so that the lookup
+  // and memory units can be laid out at a reduced size. Sets and depths must
+  // be powers of two.
+  localparam int SETS = `YWS_L1_SETS;
+  localparam int SET_W = $clog2(SETS);
   localparam int WAYS = 4;
-  localparam int WAY_W = 2;
+  localparam int WAY_W = $clog2(WAYS);
   localparam int TAG_BITS = LINE_W - SET_W;
+  localparam int CACHE_ROWS = SETS * WAYS;
   localparam int CACHE_ROW_W = SET_W + WAY_W;
 
-  // Shared memory is the upper half of every bank, 256 rows of 32 words.
-  // Windows are given in 128-byte units.
-  localparam int SHARED_ROW_W = 8;
+  // Cache lines take the lower half of every bank and shared memory the
+  // upper half, 256 rows of 32 words. With fewer sets the cache rows past
+  // CACHE_ROWS go unused. Windows are given in 128-byte units.
+  localparam int SHARED_ROW_W = BANK_ROW_W - 1;
   localparam int SHARED_WORD_W = SHARED_ROW_W + BANK_W;
-  localparam int WINDOW_BASE_W = 8;
-  localparam int WINDOW_SIZE_W = 9;
+  localparam int WINDOW_BASE_W = SHARED_ROW_W;
+  localparam int WINDOW_SIZE_W = SHARED_ROW_W + 1;
 
   // The table sizes are macros too, so that the PRT can be proved at a
   // reduced size
@@ -62,10 +76,10 @@ package yws_l1_pkg;
   localparam int WAITER_W = $clog2(WAITERS);
 
   localparam int REQ_DEPTH = 4;
-  localparam int MEM_DEPTH = 8;
-  localparam int FILL_DEPTH = 2;
+  localparam int MEM_DEPTH = `YWS_L1_MEM_DEPTH;
+  localparam int FILL_DEPTH = `YWS_L1_FILL_DEPTH;
   localparam int RECORDS = 8;
-  localparam int RECORD_W = 3;
+  localparam int RECORD_W = $clog2(RECORDS);
   localparam int ACCEPT_DEPTH = 8;
 
   // A buffered fill that has waited this many cycles at C for a bank-free
@@ -74,7 +88,7 @@ package yws_l1_pkg;
 
   // A resource hold for a rejected warp is dropped after this many cycles.
   localparam int HOLD_LIMIT = 1024;
-  localparam int HOLD_W = 11;
+  localparam int HOLD_W = $clog2(HOLD_LIMIT + 1);
 
   localparam int COUNTER_W = 32;
 

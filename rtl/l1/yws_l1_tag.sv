@@ -66,6 +66,11 @@ module yws_l1_tag
 
   localparam int SECTOR_LSB = BANK_W - $clog2(SECTORS);
 
+  // Every SET_W-bit index must name a set
+  if (SETS != (1 << SET_W)) begin : g_sets_check
+    $error("the set count %0d is not a power of two", SETS);
+  end
+
   // ==========================================================================
   // Functions
   // ==========================================================================
