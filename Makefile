@@ -267,9 +267,10 @@ PNR_HOME       := $(abspath $(BUILD))/pnr
 # the units whose size follows the lane count stay below 20,000 cells (the
 # request intake 17,421 and the coalescer 18,420), half of what routes here
 # beside other runs. The memory interface (76,788) and the lookup (78,413)
-# hold line-wide FIFOs and the tag array, which do not follow the lane count,
-# so they stay above that at any size. The units are listed from the
-# smallest expected layout up.
+# hold line-wide FIFOs, the tag array and the PRT, which do not follow the
+# lane count, so their layouts are also built with a shallower request FIFO
+# and with fewer sets and PRT entries, at 27,658 and 37,191 cells. The units
+# are listed from the smallest expected layout up.
 PNR_L1_LANES   ?= 4
 PNR_L1_UNITS   ?= resp csr req coalesce data mem lookup
 

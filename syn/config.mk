@@ -56,6 +56,32 @@ ifneq ($(YWS_NUM_LANES),)
   export VERILOG_DEFINES += -D YWS_NUM_LANES=$(YWS_NUM_LANES)
 endif
 
+# The L1 memory interface holds FIFOs of line-wide requests and fills, and
+# the lookup holds the tag array in flops and the PRT. None of them shrinks
+# with the lane count, and at full size each unit is about 77,000 cells, more
+# than this machine lays out beside other runs. Their layouts are therefore
+# built with a shallower request FIFO, and with fewer sets and PRT entries,
+# which gives 27,658 and 37,191 cells after synthesis at 4 lanes. YWS_L1_SIZE
+# names the reduction in the layout report.
+YWS_L1_MEM_DEPTH_mem      = 2
+YWS_L1_SETS_lookup        = 8
+YWS_L1_PRT_ENTRIES_lookup = 16
+YWS_L1_SIZE              :=
+ifeq ($(FLOW_VARIANT),l1)
+  ifneq ($(YWS_L1_MEM_DEPTH_$(YWS_UNIT)),)
+    export VERILOG_DEFINES += -D YWS_L1_MEM_DEPTH=$(YWS_L1_MEM_DEPTH_$(YWS_UNIT))
+    YWS_L1_SIZE += memory request FIFO depth $(YWS_L1_MEM_DEPTH_$(YWS_UNIT))
+  endif
+  ifneq ($(YWS_L1_SETS_$(YWS_UNIT)),)
+    export VERILOG_DEFINES += -D YWS_L1_SETS=$(YWS_L1_SETS_$(YWS_UNIT))
+    YWS_L1_SIZE += $(YWS_L1_SETS_$(YWS_UNIT)) sets
+  endif
+  ifneq ($(YWS_L1_PRT_ENTRIES_$(YWS_UNIT)),)
+    export VERILOG_DEFINES += -D YWS_L1_PRT_ENTRIES=$(YWS_L1_PRT_ENTRIES_$(YWS_UNIT))
+    YWS_L1_SIZE += $(if $(YWS_L1_SIZE),and )$(YWS_L1_PRT_ENTRIES_$(YWS_UNIT)) PRT entries
+  endif
+endif
+
 # Unit parameters as yws_top sets them. The module defaults are those of the
 # single variant, so only a dual unit is given parameters.
 YWS_DUAL_collector        = NUM_SCHED 2 NUM_BANKS 8 BANK_ROWS 256 NUM_CU 16
@@ -147,16 +173,20 @@ ifeq ($(YWS_UNIT),stack)
   YWS_UTILIZATION         = 20
 endif
 
-# The L1's coalescer and lookup carry 3,668 and 5,627 port bits at 4 lanes,
-# most of them line-wide data that does not shrink with the lane count, and
-# need die sides of about 115 and 176 um at 8 pins per um of edge. At 35 %
-# their cells give 87 and 178 um, so they are spread to about 124 and 194 um.
+# The L1's coalescer, memory interface and lookup carry 3,668, 4,314 and
+# 5,611 port bits at their layout size, most of them line-wide data that does
+# not shrink with the lane count, and need die sides of about 115, 135 and
+# 176 um at 8 pins per um of edge. At 35 % their cells give 87, 101 and
+# 127 um, so they are spread to about 124, 149 and 195 um.
 ifeq ($(FLOW_VARIANT),l1)
   ifeq ($(YWS_UNIT),coalesce)
     YWS_UTILIZATION       = 17
   endif
+  ifeq ($(YWS_UNIT),mem)
+    YWS_UTILIZATION       = 16
+  endif
   ifeq ($(YWS_UNIT),lookup)
-    YWS_UTILIZATION       = 30
+    YWS_UTILIZATION       = 15
   endif
 endif
 

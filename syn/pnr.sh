@@ -68,6 +68,12 @@ results=$work/results/asap7/yws/$variant
 reports=$work/reports/asap7/yws/$variant
 logs=$work/logs/asap7/yws/$variant
 
+# An L1 unit laid out with fewer sets or a shallower FIFO says so in its size
+if [[ $variant == l1 ]]; then
+  reduced=$("${flow[@]}" -s print-YWS_L1_SIZE | sed -n 's/^YWS_L1_SIZE: //p')
+  [[ -z $reduced ]] || size="$size, $reduced"
+fi
+
 # ============================================================================
 # Flow
 # ============================================================================
