@@ -463,9 +463,12 @@ been run since.
   clock on waiter-record write-data pins.
 - The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
   and their synthesis passes, but none has been placed and routed. The memory
-  interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs
-  and the tag array, which do not shrink with the lane count, so they stay
-  above the size that routes beside other runs on this machine.
+  interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
+  the tag array and the PRT, which do not shrink with the lane count, so they
+  stay above the size that routes beside other runs on this machine. Their
+  layouts are therefore built with a memory request FIFO of depth 2, and with
+  8 sets and 16 PRT entries, which gives 27,658 and 37,191 cells after
+  synthesis. Their timing and area do not stand for the full-size units.
 - The L1's PRT is proved at 4 entries and 8 waiters. At its full size of 32
   entries and 64 waiters the list proof did not finish within 540 s. The tag
   unit, the memory interface and the response unit are proved at full size
