@@ -284,8 +284,8 @@ PNR_RUNS       := $(if $(filter single,$(PNR_VARIANTS)),$(addprefix single/,$(PN
                   $(if $(filter l1,$(PNR_VARIANTS)),$(addprefix l1/,$(PNR_L1_UNITS)))
 
 # The collector's detailed routing takes about 8.5 GB, so it runs alone and
-# the other units PNR_PARALLEL at a time. The L1's data array, on a die of
-# 233 um, and its two units above 70,000 cells run alone as well.
+
+
 PNR_ALONE      ?= collector data mem lookup
 PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
 PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))
