@@ -206,6 +206,15 @@ delays, so the 5 % and 30 % port delays keep their share of the cycle against
 the flops they meet. The register file's macros are packed with narrow halos,
 because the detailed router's memory grows with the die.
 
+`make pnr` lays out the seven L1 units as well, each as its own top of a third
+flow variant, `l1`, at 4 lanes (`PNR_L1_LANES`), with the same rules. A line
+keeps its 32 words at any lane count, so the memory interface and the lookup,
+which hold line-wide FIFOs, the tag array and the PRT, stay above 70,000 cells
+at every lane count. Their layouts are built with a memory request FIFO of
+depth 2, and with 8 sets and 16 PRT entries, through the package macros
+`YWS_L1_MEM_DEPTH`, `YWS_L1_SETS` and `YWS_L1_PRT_ENTRIES`. The product uses
+the defaults (8, 64 and 32), and most L1 tests are written for them.
+
 `make gls` synthesizes the single variant at 4 warps and 2 lanes with the
 flow's synthesis step and the same configuration (about 66,200 cells and 19
 macros), without a layout run, and prints which netlist it ran. It checks in
