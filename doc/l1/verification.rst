@@ -90,6 +90,7 @@ Testbench      Content
 ``req``        Four credits in the four cycles after reset, back-to-back throughput, random requests with addresses near the window end, misaligned lanes, immediates and window writes
 ``coalesce``   Global grouping, shared passes with N-way conflicts and broadcast lanes, empty requests, fill pairing, replays, FENCE, random traffic with and without a reset in its middle
 ``lookup``     Hit and miss, merges, every reject cause, stores on pending entries, victims, bypass loads, FENCE, streaming into one set, merges during replays, fill errors, hold limit, hold keeping and rotation, reset in traffic, random traffic
+``mem``        FIFO held full and drained one request per cycle, every split of queued and reserved slots at the limit, writes up to 1,015 unacknowledged and then 1,023, fill buffer full, fills and acknowledgements passing an 800-cycle request stall, long back-pressure, fill and acknowledge errors and strays, reset with traffic in flight, random traffic
 ``resp``       Hit latency and throughput, uncoalesced loads with the writeback port held, replays gathering into a held record, record capacity after traffic
 ``csr``        Every register and unaligned addresses for read and write, counters, clears meeting events and errors
 ``ram_1r1w``   Every address written and read, read and write of one address in one cycle, random traffic, in the behavioural build and in the ASAP7 macro build (``ram_1r1w_asap7``)
