@@ -179,7 +179,7 @@ module tb_l1_mem
   int          ack_error_percent;
   int          stray_fill_permille;
   int          stray_ack_permille;
-  int          fill_wait_mode;
+  int          fill_wait_mode;  // head fill wait: 0 none, 1 random, 2 the limit
   bit          ack_in_reset;
 
   // ==========================================================================
