@@ -495,9 +495,7 @@ been run since.
 - The specification does not state how many requests can be inside the L1
   once their credits have returned. Up to 14 were seen (`accept_stall_full`).
 - All 30 L1 planted faults have been run. 29 are killed, and L28 survives
-  and is waived with an equivalence proof (`doc/l1/mutants.rst`). The L1's
-  data array and memory interface have no unit testbench of their own and are
-  tested at the top level and, for the memory interface, by its proofs.
+  and is waived with an equivalence proof (`doc/l1/mutants.rst`).
 - Most L1 top-level tests are written for 32 lanes, and 27 of the 46 fail at
   2 lanes on their own expectations, none on a checker assertion. The
   gate-level run therefore uses `ops_each`, and the L1 unit layouts are not
