@@ -205,9 +205,15 @@ $(BUILD)/l1/unit/%_asap7/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_
 # over 20 minutes on at -O1, so the L1 top is compiled at -O0 in small pieces
 CFLAGS_L1_TOP := -CFLAGS -O0 --output-split-cfuncs 500
 
+# The L1 top can be built at another lane count, each in a build folder of
+# its own (make BUILD=build/l1_lanes4 L1_LANES=4 build/l1_lanes4/l1/top/runs.done).
+# At the default of 32 the build command is unchanged.
+L1_LANES      ?= 32
+L1_LANES_FLAG := $(if $(filter-out 32,$(L1_LANES)), -DYWS_NUM_LANES=$(L1_LANES))
+
 $(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F) $(COV_CONFIG)
 	@mkdir -p $(BUILD)/l1/top/l1
-	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_L1_TOP) -Mdir $(@D) \
+	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_L1_TOP)$(L1_LANES_FLAG) -Mdir $(@D) \
 	  -f $(L1_F) -f $(L1_CHK_F) -f $(L1_TB_F) --top-module tb_l1 \
 	  > $(BUILD)/l1/top/l1/build.log 2>&1 || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
 	+$(MAKE) -C $(@D) -f Vtb_l1.mk >> $(BUILD)/l1/top/l1/build.log 2>&1 \
