@@ -9,13 +9,17 @@
   // Fills beside a stream of accesses
   // ==========================================================================
 
-  // Load of one access on a warm line, lanes spread over the given words
+  // Load of one access on a warm line, lanes spread over the given words.
+  // With fewer lanes than words the lanes keep a fixed spacing, so that the
+  // rotation moves lanes but not the banks and sectors they cover.
   function automatic l1_req_t spread_load(int warp, int tag, addr_t line, int first, int words,
                                           int rotate);
     l1_req_t req;
-    req = new_request(warp, tag, OPCODE_LD, '1);
+    int      step;
+    step = words > NUM_LANES ? words / NUM_LANES : 1;
+    req  = new_request(warp, tag, OPCODE_LD, '1);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = line + addr_t'(4 * (first + (lane + rotate) % words));
+      req.addr[lane] = line + addr_t'(4 * (first + ((lane + rotate) * step) % words));
     end
     return req;
   endfunction
@@ -45,6 +49,8 @@
     l1_req_t req;
     int      hits;
     int      misses;
+    int      hit_sectors;
+    int      miss_sectors;
     int      miss_words;
     bit      miss_here;
     longint  fills_done;
@@ -58,15 +64,17 @@
     for (int line = 0; line < HIT_LINES; line++) begin
       hit_line[line] = line_base(line, 120);
       preload_line(hit_line[line]);
-      issue(strided(line % 8, 7, OPCODE_LD, hit_line[line], 4, '1));
+      warm_issue(line % 8, 7, hit_line[line]);
     end
     wait_idle(DRAIN);
 
     for (int pass = 0; pass < PASSES; pass++) begin
       clear_counters();
       clear_counts();
-      hits       = 0;
-      misses     = 0;
+      hits         = 0;
+      misses       = 0;
+      hit_sectors  = 0;
+      miss_sectors = 0;
       miss_words = pass == 0 ? WORDS_PER_SECTOR : NUM_BANKS;
       fill_waits = 0;
       fill_watch = 1;
@@ -79,6 +87,7 @@
                                  warp + round);
           issue(req);
           hits++;
+          hit_sectors += sector_count(req);
 
           for (int miss = 0; miss < MISS_WARPS; miss++) begin
             if (pass < 2) miss_here = warp == (miss + 1) * HIT_WARPS / MISS_WARPS;
@@ -86,9 +95,11 @@
             if (round >= ROUNDS / 2 || !miss_here) continue;
             miss_line = line_base(HIT_LINES + misses % 16, 121 + 2 * pass + misses / 16);
             preload_line(miss_line);
-            issue(spread_load(HIT_WARPS + 1 + miss, round, miss_line, NUM_BANKS - miss_words,
-                              miss_words, round));
+            req = spread_load(HIT_WARPS + 1 + miss, round, miss_line, NUM_BANKS - miss_words,
+                              miss_words, round);
+            issue(req);
             misses++;
+            miss_sectors += sector_count(req);
           end
         end
       end
@@ -112,8 +123,8 @@
       check_reg("FILLS", ADDR_FILLS, 32'(misses));
       check_reg("REPLAYS", ADDR_REPLAYS, 32'(misses));
       check_reg("ACCESSES", ADDR_ACCESSES, 32'(hits + 2 * misses));
-      check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(misses * miss_words / WORDS_PER_SECTOR));
-      check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(hits * (pass == 0 ? 1 : SECTORS)));
+      check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(miss_sectors));
+      check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(hit_sectors));
     end
   endtask
 
@@ -155,7 +166,7 @@
     localparam int LAST = 20;
     // Two round trips of a resend
     localparam int RESEND_SLACK = 32;
-    l1_req_t req;
+    addr_t   lines[$];
     int      index;
     int      next_rejects;
     longint  holder_send;
@@ -169,12 +180,11 @@
     resend_delay[LAST]   = CLOSURE_SLOW;
 
     // Every entry taken, one line per set
-    req = new_request(FILLER, 0, OPCODE_LD, '1);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = line_base(lane, 110);
-      fill_hold_line[line_number(req.addr[lane])] = '1;
+    for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
+      lines.push_back(line_base(entry, 110));
+      fill_hold_line[line_number(lines[entry])] = '1;
     end
-    issue(req);
+    issue_lanes('{FILLER, 1, 2, 3, 4, 6, 7, 8}, 0, OPCODE_LD, lines, 1'b1);
     wait_accepted(DRAIN);
     clear_counters();
     clear_counts();
@@ -355,9 +365,9 @@
     wait_accepted(DRAIN);
     wait_for("read of sector 1", DRAIN, count_mem_reads, 3);
     wait_cycles(40);
-    if (count_wb_lanes != 8) begin
-      error($sformatf("%0d lanes written back with the entry incomplete, expected the 8 hit lanes",
-                      count_wb_lanes));
+    if (count_wb_lanes != longint'(run_lanes(8))) begin
+      error($sformatf("%0d lanes written back with the entry incomplete, expected %0d hit lanes",
+                      count_wb_lanes, run_lanes(8)));
     end
     foreach (accept_log[index]) begin
       if (accept_log[index].accept.reject != '0) error("load rejected on an incomplete entry");
@@ -372,7 +382,7 @@
     fill_hold_line[line_number(base)] = 4'b0100;
     wait_for("fill of sector 1", DRAIN, count_fills, 2);
     wait_cycles(20);
-    if (count_wb_lanes != 8) error("replay before the entry was complete");
+    if (count_wb_lanes != longint'(run_lanes(8))) error("replay before the entry was complete");
     fill_hold_line.delete();
     wait_idle(DRAIN);
     check_reg("MERGES", ADDR_MERGES, 2);
@@ -398,6 +408,7 @@
                                "the memory port stalled"};
     addr_t   line;
     addr_t   probe;
+    addr_t   lines[$];
     l1_req_t req;
     knobs_directed();
 
@@ -406,8 +417,8 @@
       probe = line_base(60 + state, 145);
       preload_line(line);
       preload_line(probe);
-      issue(strided(47, 7, OPCODE_LD, line, 4, '1));
-      issue(strided(46, 7, OPCODE_LD, probe, 4, '1));
+      warm_issue(47, 7, line);
+      warm_issue(46, 7, probe);
       wait_idle(DRAIN);
       clear_counts();
 
@@ -423,12 +434,12 @@
         end
         1: begin
           resend_delay[HOLDER] = CLOSURE_SLOW;
-          req = new_request(0, 0, OPCODE_LD, '1);
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            req.addr[lane] = line_base(lane, 142);
-            fill_hold_line[line_number(req.addr[lane])] = '1;
+          lines.delete();
+          for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
+            lines.push_back(line_base(entry, 142));
+            fill_hold_line[line_number(lines[entry])] = '1;
           end
-          send(req);
+          issue_lanes('{0, 7, 8, 10, 11, 12, 13, 14}, 0, OPCODE_LD, lines, 1'b0);
           wait_accepted(DRAIN);
           send(strided(HOLDER, 0, OPCODE_LD, line_base(40, 143), 4, '1));
           wait_for("holder reject", DRAIN, count_rejected_accepts, 1);
@@ -473,9 +484,10 @@
 
       // Nothing from before the reset survives
       clear_counters();
-      issue(strided(3, 1, OPCODE_LD, probe, 4, '1));
+      req = strided(3, 1, OPCODE_LD, probe, 4 * LANE_STEP, '1);
+      issue(req);
       wait_idle(DRAIN);
-      check_reg("SECTOR_MISSES after reset", ADDR_SECTOR_MISSES, SECTORS);
+      check_reg("SECTOR_MISSES after reset", ADDR_SECTOR_MISSES, 32'(sector_count(req)));
       issue(new_request(4, 1, OPCODE_FENCE, '1));
       wait_idle(DRAIN);
       check_reg("FENCE_WAIT after reset", ADDR_FENCE_WAIT, 0);
@@ -514,12 +526,16 @@
     issue(words_request(21, 0, OPCODE_ST, line_b, 28, 4));
     wait_for("store write", DRAIN, writes_received, 1);
 
-    // Lanes 0 to 7 wait on A, lanes 8 to 15 are rejected on B
+    // Lanes 0 to 7 wait on A, lanes 8 to 15 are rejected on B (half the
+    // lanes each below 16 lanes)
     fill_hold_line[line_number(line_a)] = '1;
     req = two_runs(WARP, TAG, OPCODE_LD, line_a, 0, 0, 8);
-    for (int lane = 8; lane < 16; lane++) req.addr[lane] = line_b + addr_t'(4 * lane);
+    for (int lane = run_lanes(8); lane < 2 * run_lanes(8); lane++) begin
+      req.addr[lane] = line_b + addr_t'(4 * lane);
+    end
     issue(req);
-    expect_reject("lanes on the closed entry", WARP, TAG, lane_range(8, 15));
+    expect_reject("lanes on the closed entry", WARP, TAG,
+                  lane_range(run_lanes(8), 2 * run_lanes(8) - 1));
     first = find_accept(WARP, TAG, 0);
 
     // B retires and is loaded again
@@ -608,14 +624,14 @@
   // Shared conflicts of every degree, drawn at random
   // ==========================================================================
 
-  // For every N from 1 to 32, in a random order, a store and then a load in
-  // which N lanes name N rows of one bank and the other lanes name those rows
-  // in other banks, on a random window through a random offset. Each request
-  // takes exactly N passes.
+  // For every N from 1 to the lane count, in a random order, a store and
+  // then a load in which N lanes name N rows of one bank and the other lanes
+  // name those rows in other banks, on a random window through a random
+  // offset. Each request takes exactly N passes.
   task automatic test_shared_conflict_random();
     localparam int ROWS = 32;
     l1_req_t req;
-    int      degrees[NUM_BANKS];
+    int      degrees[NUM_LANES];
     int      order[NUM_LANES];
     int      rows[ROWS];
     int      warp;
@@ -738,6 +754,7 @@
     check_error_counts(counts);
     empty_log();
   endtask
+
 
   // ==========================================================================
   // Dispatch

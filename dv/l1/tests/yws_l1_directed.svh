@@ -45,6 +45,94 @@
   endtask
 
   // ==========================================================================
+  // Lane count
+  // ==========================================================================
+
+  // Word step that spreads the lanes over a whole line, 1 at 32 lanes
+  localparam int LANE_STEP = NUM_LANES < NUM_BANKS ? NUM_BANKS / NUM_LANES : 1;
+
+  // Sectors that the performed global lanes of a request name in one line
+  function automatic sector_mask_t sector_mask(l1_req_t req, addr_t line);
+    sector_mask_t sectors;
+    addr_t        address;
+    sectors = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      address = lane_address(req, lane);
+      if (!req.mask[lane] || address[1:0] != 2'b00) continue;
+      if (address[ADDR_W-1:OFFSET_W] == line[ADDR_W-1:OFFSET_W]) sectors[address[6:5]] = 1'b1;
+    end
+    return sectors;
+  endfunction
+
+  // Needed sectors of a request, summed over its lines
+  function automatic int sector_count(l1_req_t req);
+    bit    named[addr_t];
+    addr_t address;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      address = lane_address(req, lane);
+      if (req.mask[lane] && address[1:0] == 2'b00) named[{address[ADDR_W-1:5], 5'b0}] = 1;
+    end
+    return named.num();
+  endfunction
+
+  // Requests that a list of lane addresses takes, NUM_LANES to a request
+  function automatic int lane_requests(int lanes);
+    return (lanes + NUM_LANES - 1) / NUM_LANES;
+  endfunction
+
+  // Request k of a list goes from warp warps[k mod W] with tag
+  // (tag + k div W) mod TAGS, so that a long list of warps sends one request
+  // per cycle and a short one reuses tags only after TAGS requests a warp
+  function automatic int lane_warp(int warps[$], int index);
+    return warps[(index / NUM_LANES) % warps.size()];
+  endfunction
+
+  function automatic int lane_tag(int warps[$], int tag, int index);
+    return (tag + (index / NUM_LANES) / warps.size()) % TAGS;
+  endfunction
+
+  function automatic lane_mask_t lane_bit(int index);
+    return lane_mask_t'(1) << (index % NUM_LANES);
+  endfunction
+
+  // One lane on each address, in as many requests as the lane count needs.
+  // At 32 lanes a list of up to 32 addresses is one request from warps[0].
+  task automatic issue_lanes(int warps[$], int tag, logic [OPCODE_W-1:0] opcode,
+                             addr_t address[$], bit check_data);
+    l1_req_t req;
+    int      first;
+    for (int index = 0; index < lane_requests(address.size()); index++) begin
+      first = index * NUM_LANES;
+      req   = new_request(lane_warp(warps, first), lane_tag(warps, tag, first), opcode,
+                          lane_range(0, address.size() - first - 1));
+      for (int lane = 0; lane < NUM_LANES && first + lane < address.size(); lane++) begin
+        req.addr[lane] = address[first + lane];
+      end
+      yws_l1_lanes::submit(req, check_data);
+    end
+  endtask
+
+  // Accept of the request that carries lane index of a list
+  task automatic wait_lane_accept(int warps[$], int tag, int index, int max_cycles,
+                                  output accept_record_t record);
+    wait_accept(lane_warp(warps, index), lane_tag(warps, tag, index), max_cycles, record);
+  endtask
+
+  // First reject of every request of a list, lanes low to high of the list
+  // rejected and the others accepted
+  task automatic expect_lane_rejects(string what, int warps[$], int tag, int lanes, int low,
+                                     int high);
+    lane_mask_t expected;
+    for (int first = 0; first < lanes; first += NUM_LANES) begin
+      expected = '0;
+      for (int index = first; index < lanes && index < first + NUM_LANES; index++) begin
+        if (index >= low && index <= high) expected |= lane_bit(index);
+      end
+      expect_reject(what, lane_warp(warps, first), lane_tag(warps, tag, first), expected);
+    end
+  endtask
+
+  // ==========================================================================
   // Waits
   // ==========================================================================
 
@@ -234,9 +322,17 @@
     end
   endtask
 
-  // Load a whole line so that every sector is valid
+  // Loads of a whole line so that every sector is valid, one request at 32
+  // lanes and consecutive words per request below that
+  task automatic warm_issue(int warp, int tag, addr_t base);
+    for (int first = 0; first < NUM_BANKS; first += NUM_LANES) begin
+      issue(strided(warp, tag, OPCODE_LD, base + addr_t'(4 * first), 4,
+                    lane_range(0, NUM_BANKS - first - 1)));
+    end
+  endtask
+
   task automatic warm_line(int warp, addr_t base);
-    issue(strided(warp, 7, OPCODE_LD, base, 4, '1));
+    warm_issue(warp, 7, base);
     wait_idle(DRAIN);
   endtask
 
@@ -267,7 +363,7 @@
     wait_idle(DRAIN);
     issue(strided(1, 0, OPCODE_LD, base, 4, '1));
     wait_idle(DRAIN);
-    issue(strided(2, 0, OPCODE_ST, base, 4, 32'h0000_FFFF));
+    issue(strided(2, 0, OPCODE_ST, base, 4, lane_range(0, NUM_LANES / 2 - 1)));
     wait_idle(DRAIN);
     issue(strided(3, 0, OPCODE_LD, base, 4, '1));
     wait_idle(DRAIN);
@@ -277,7 +373,7 @@
     issue(strided(4, 0, OPCODE_ST_SHARED, addr_t'(64), 4, '1));
     issue(strided(4, 1, OPCODE_LD_SHARED, addr_t'(64), 4, '1));
     wait_idle(DRAIN);
-    req = strided(4, 2, OPCODE_LD_SHARED, addr_t'(64 + 124), -4, '1);
+    req = strided(4, 2, OPCODE_LD_SHARED, addr_t'(64 + 4 * (NUM_LANES - 1)), -4, '1);
     issue(req);
     wait_idle(DRAIN);
   endtask
@@ -331,7 +427,7 @@
   task automatic test_hit_basic();
     addr_t      base;
     l1_req_t    req;
-    lane_mask_t masks[4];
+    int         sectors;
     knobs_directed();
     base = line_base(8, 2);
     preload_line(base);
@@ -340,13 +436,15 @@
     clear_counts();
 
     // Coalesced, reversed, broadcast and one sector, each alone on the block
+    sectors = 0;
     for (int pattern = 0; pattern < 4; pattern++) begin
       case (pattern)
         0: req = strided(1, pattern, OPCODE_LD, base, 4, '1);
-        1: req = strided(1, pattern, OPCODE_LD, base + 124, -4, '1);
+        1: req = strided(1, pattern, OPCODE_LD, base + 124, -4 * LANE_STEP, '1);
         2: req = strided(1, pattern, OPCODE_LD, base + 40, 0, '1);
         default: req = strided(1, pattern, OPCODE_LD, base + 64, 4, lane_range(0, 7));
       endcase
+      sectors += sector_count(req);
       issue(req);
       wait_idle(DRAIN);
       if (last_wb_valid_cycle - last_request_cycle != longint'(HIT_LATENCY)) begin
@@ -356,7 +454,7 @@
     end
     if (count_writebacks != 4) error($sformatf("%0d writebacks for 4 hit loads", count_writebacks));
 
-    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 4 + 4 + 1 + 1);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(sectors));
     check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 0);
     check_reg("MEM_READS", ADDR_MEM_READS, 0);
     check_reg("ACCESSES", ADDR_ACCESSES, 4);
@@ -394,16 +492,19 @@
     // Two lines in one request, the lower half of one and the upper of the other
     req = new_request(2, 0, OPCODE_LD, '1);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = (lane < 16 ? line_two : line_three) + addr_t'(4 * lane);
+      req.addr[lane] = (lane < NUM_LANES / 2 ? line_two : line_three) +
+          addr_t'(4 * LANE_STEP * lane);
     end
     issue(req);
     wait_idle(DRAIN);
-    if (mem_log.size() != 3 || mem_log[1].req.sectors != 4'b0011 ||
-        mem_log[1].req.line != line_two[ADDR_W-1:OFFSET_W] || mem_log[2].req.sectors != 4'b1100 ||
+    if (mem_log.size() != 3 || mem_log[1].req.sectors != sector_mask(req, line_two) ||
+        mem_log[1].req.line != line_two[ADDR_W-1:OFFSET_W] ||
+        mem_log[2].req.sectors != sector_mask(req, line_three) ||
         mem_log[2].req.line != line_three[ADDR_W-1:OFFSET_W]) begin
-      error("two-line miss did not read sectors 0-1 of the first line, then 2-3 of the second");
+      error($sformatf("two-line miss did not read sectors %b of one line, then %b of the other",
+                      sector_mask(req, line_two), sector_mask(req, line_three)));
     end
-    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 5);
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(1 + sector_count(req)));
     check_reg("REPLAYS", ADDR_REPLAYS, 3);
   endtask
 
@@ -442,19 +543,20 @@
   // A sector miss on a resident line keeps the line in its own way, so a
   // store then updates the only copy
   task automatic test_partial_line();
-    addr_t base;
+    addr_t   base;
+    l1_req_t req;
     knobs_directed();
     base = line_base(13, 3);
     preload_line(base);
     for (int other = 1; other <= 3; other++) preload_line(line_base(13, 3 + other));
 
-    issue(strided(0, 0, OPCODE_LD, base, 4, lane_range(0, 15)));
+    issue(words_request(0, 0, OPCODE_LD, base, 0, 16));
     wait_idle(DRAIN);
     clear_counters();
     clear_counts();
 
     // Sector 1 hits, sector 2 misses on the line's own way
-    issue(strided(1, 0, OPCODE_LD, base + 32, 4, lane_range(0, 15)));
+    issue(words_request(1, 0, OPCODE_LD, base, 8, 16));
     wait_idle(DRAIN);
     if (mem_log.size() != 1 || mem_log[0].req.sectors != 4'b0100) begin
       error("sector miss on a resident line did not read sector 2 alone");
@@ -463,12 +565,13 @@
     check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 1);
 
     // A store across both sector groups, then every needed sector hits
-    issue(strided(2, 0, OPCODE_ST, base + 44, 4, lane_range(0, 7)));
+    issue(words_request(2, 0, OPCODE_ST, base, 11, 8));
     wait_idle(DRAIN);
     clear_counters();
-    issue(strided(3, 0, OPCODE_LD, base, 4, lane_range(0, 23)));
+    req = words_request(3, 0, OPCODE_LD, base, 0, 24);
+    issue(req);
     wait_idle(DRAIN);
-    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 3);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(sector_count(req)));
     check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 0);
     check_reg("MEM_READS", ADDR_MEM_READS, 0);
 
@@ -488,14 +591,13 @@
   // ==========================================================================
 
   task automatic test_reject_entries();
-    l1_req_t req;
+    addr_t lines[$];
     knobs_directed();
     fill_hold = 1;
 
     // Every entry taken, one line per set
-    req = new_request(0, 0, OPCODE_LD, '1);
-    for (int lane = 0; lane < NUM_LANES; lane++) req.addr[lane] = line_base(lane, 1);
-    issue(req);
+    for (int entry = 0; entry < PRT_ENTRIES; entry++) lines.push_back(line_base(entry, 1));
+    issue_lanes('{0, 2, 3, 4}, 0, OPCODE_LD, lines, 1'b1);
     wait_accepted(DRAIN);
     clear_counters();
     accept_log.delete();
@@ -510,15 +612,17 @@
   endtask
 
   task automatic test_reject_waiters();
-    l1_req_t req;
+    addr_t lines[$];
     knobs_directed();
     fill_hold = 1;
 
     // An entry per line, then a merge on each
     for (int warp = 0; warp < 2; warp++) begin
-      req = new_request(warp, 0, OPCODE_LD, '1);
-      for (int lane = 0; lane < NUM_LANES; lane++) req.addr[lane] = line_base(lane, 1) + 4 * warp;
-      issue(req);
+      lines.delete();
+      for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
+        lines.push_back(line_base(entry, 1) + 4 * warp);
+      end
+      issue_lanes('{warp, 10 + 4 * warp, 11 + 4 * warp, 12 + 4 * warp}, 0, OPCODE_LD, lines, 1'b1);
       wait_accepted(DRAIN);
     end
     foreach (accept_log[index]) begin
@@ -537,16 +641,15 @@
   endtask
 
   task automatic test_reject_ways();
-    l1_req_t req;
+    addr_t lines[$];
     knobs_directed();
     fill_hold = 1;
     clear_counters();
 
     // Five lines of one set, the fifth finds every way reserved
-    req = new_request(0, 0, OPCODE_LD, lane_range(0, WAYS));
-    for (int lane = 0; lane <= WAYS; lane++) req.addr[lane] = line_base(7, lane + 1);
-    issue(req);
-    expect_reject("ways reserved", 0, 0, lane_range(WAYS, WAYS));
+    for (int line = 0; line <= WAYS; line++) lines.push_back(line_base(7, line + 1));
+    issue_lanes('{0, 1, 2, 3, 4}, 0, OPCODE_LD, lines, 1'b1);
+    expect_lane_rejects("ways reserved", '{0, 1, 2, 3, 4}, 0, WAYS + 1, WAYS, WAYS);
     wait_cycles(50);
     check_rejects(REJECT_WAY, 1, '0);
 
@@ -581,9 +684,11 @@
   // The entry is complete and its replays wait for writeback records while
   // the second access of an older request reaches it
   task automatic test_reject_complete();
-    addr_t      base;
-    addr_t      other;
-    l1_req_t    req;
+    addr_t          base;
+    addr_t          other;
+    l1_req_t        req;
+    accept_record_t record;
+    int             miss_lane;
     knobs_directed();
     base  = line_base(11, 1);
     other = line_base(12, 1);
@@ -605,21 +710,27 @@
     end
     wait_accepted(DRAIN);
 
-    // The first access takes the last slot and a record, the second stalls
+    // The first access takes the last slot and a record, the second stalls.
+    // Below three lanes the lane that hits sector 0 is left out.
     wb_ready_hold_low = 1;
-    req = new_request(21, 0, OPCODE_LD, 3'b111);
-    req.addr[0] = other;
-    req.addr[1] = base + 4;
-    req.addr[2] = base + 32;
+    miss_lane = NUM_LANES >= 3 ? 2 : 1;
+    req = new_request(21, 0, OPCODE_LD, lane_range(0, miss_lane));
+    req.addr[0]         = other;
+    req.addr[1]         = base + 4;
+    req.addr[miss_lane] = base + 32;
     issue(req);
     wait_cycles(30);
-    if (find_accept(21, 0, 0) >= 0) error("set-up: second access was not held by the memory slots");
+    if (find_accept(21, 0, 0) >= 0) begin
+      record = accept_log[find_accept(21, 0, 0)];
+      error($sformatf("set-up: second access not held by the memory slots, reject %h at %0d",
+                      record.accept.reject, record.cycle));
+    end
 
     // Fill, replays take the remaining records, then the slot frees
     fill_hold_line.delete();
     wait_cycles(40);
     mem_ready_hold_low = 0;
-    expect_reject("complete entry", 21, 0, 3'b100);
+    expect_reject("complete entry", 21, 0, lane_bit(miss_lane));
     wait_cycles(20);
     wb_ready_hold_low = 0;
     wait_idle(DRAIN);
@@ -784,6 +895,7 @@
     localparam int FLOODERS = 40;
     localparam int LATENCY = 100;
     l1_req_t req;
+    addr_t   lines[$];
     longint  first_reject;
     longint  done;
     int      index;
@@ -792,10 +904,12 @@
     mem_latency_max = LATENCY;
     fill_reorder    = 0;
 
-    // Every entry taken, then the watched warp is the first rejected
-    req = new_request(0, 0, OPCODE_LD, '1);
-    for (int lane = 0; lane < NUM_LANES; lane++) req.addr[lane] = line_base(lane, 40);
-    issue(req);
+    // Every entry taken, then the watched warp is the first rejected. When
+    // the entries take several requests, they are accepted before the
+    // watched warp sends, which is long before the first fill.
+    for (int entry = 0; entry < PRT_ENTRIES; entry++) lines.push_back(line_base(entry, 40));
+    issue_lanes('{0, 41, 42, 43, 44, 45, 46}, 0, OPCODE_LD, lines, 1'b1);
+    if (lane_requests(lines.size()) > 1) wait_accepted(DRAIN);
     issue(strided(WATCHED, 0, OPCODE_LD, line_base(50, 41), 4, '1));
     for (int round = 0; round < 3; round++) begin
       for (int warp = 1; warp <= FLOODERS; warp++) begin
@@ -856,6 +970,8 @@
     localparam int LATE_REQUESTS = 3;
     localparam int LATE_DELAY = 120;
     l1_req_t req;
+    addr_t   lines[$];
+    int      fillers[$];
     int      tag_of[NUM_WARPS];
     int      lines_sent;
     int      from;
@@ -865,15 +981,18 @@
     knobs_directed();
     resend_delay[LATE] = LATE_DELAY;
 
-    // Every entry taken, one line per set
-    req = new_request(FILLER, 0, OPCODE_LD, '1);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = line_base(lane, 80);
-      fill_hold_line[line_number(req.addr[lane])] = '1;
+    // Every entry taken, one line per set, by warps that do not flood
+    fillers.push_back(FILLER);
+    for (int warp = FLOODERS; warp < FILLER; warp++) fillers.push_back(warp);
+    for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
+      lines.push_back(line_base(entry, 80));
+      fill_hold_line[line_number(lines[entry])] = '1;
     end
-    issue(req);
+    issue_lanes(fillers, 0, OPCODE_LD, lines, 1'b1);
     wait_accepted(DRAIN);
-    if (accept_log[accept_log.size()-1].accept.reject != '0) error("set-up: filler load rejected");
+    foreach (accept_log[index]) begin
+      if (accept_log[index].accept.reject != '0) error("set-up: filler load rejected");
+    end
     clear_counters();
     from = accept_log.size();
 
@@ -956,22 +1075,22 @@
     localparam int FREED = 8;
     localparam int PROBE_LINES = 7;
     localparam int SLOW = 1_000_000;
-    l1_req_t        req;
     accept_record_t record;
+    addr_t          lines[$];
     longint         hold_start;
     int             holder_first;
     int             holder_next;
+    int             rejected;
     knobs_directed();
     resend_delay[HOLDER] = SLOW;
     resend_delay[PROBE]  = SLOW;
 
     // Every entry taken, one line per set
-    req = new_request(FILLER, 0, OPCODE_LD, '1);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = line_base(lane, 90);
-      fill_hold_line[line_number(req.addr[lane])] = '1;
+    for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
+      lines.push_back(line_base(entry, 90));
+      fill_hold_line[line_number(lines[entry])] = '1;
     end
-    issue(req);
+    issue_lanes('{FILLER, 1, 2, 3, 4, 6, 7, 8}, 0, OPCODE_LD, lines, 1'b1);
     wait_accepted(DRAIN);
     clear_counters();
     clear_counts();
@@ -1001,17 +1120,23 @@
                       record.accept.reject, HOLDER));
     end
 
-    // Seven entries free, so six lines allocate and one meets the kept entry
-    req = new_request(PROBE, 0, OPCODE_LD, lane_range(0, PROBE_LINES - 1));
-    for (int lane = 0; lane < PROBE_LINES; lane++) begin
-      req.addr[lane] = line_base(41 + lane, 92);
-      fill_hold_line[line_number(req.addr[lane])] = '1;
+    // Seven entries free, so six lines allocate and one meets the kept entry.
+    // With fewer lanes than lines the last request carries that line, so
+    // the warp is never held back by its own delayed resend.
+    lines.delete();
+    for (int line = 0; line < PROBE_LINES; line++) begin
+      lines.push_back(line_base(41 + line, 92));
+      fill_hold_line[line_number(lines[line])] = '1;
     end
-    issue(req);
-    wait_accept(PROBE, 0, DRAIN, record);
-    if (popcount(record.accept.reject) != 1) begin
-      error($sformatf("%0d lines with %0d entries free and one kept: reject %h, expected one lane",
-                      PROBE_LINES, FREED - 1, record.accept.reject));
+    issue_lanes('{PROBE}, 0, OPCODE_LD, lines, 1'b1);
+    rejected = 0;
+    for (int index = 0; index < PROBE_LINES; index += NUM_LANES) begin
+      wait_lane_accept('{PROBE}, 0, index, DRAIN, record);
+      rejected += popcount(record.accept.reject);
+    end
+    if (rejected != 1) begin
+      error($sformatf("%0d lines with %0d entries free and one kept: %0d rejected, expected one",
+                      PROBE_LINES, FREED - 1, rejected));
     end
     if (record.cycle - hold_start >= longint'(HOLD_LIMIT)) error("set-up: hold ran out too early");
 
@@ -1120,9 +1245,7 @@
     knobs_directed();
     store_line = line_base(1, 9);
     for (int warp = 1; warp < NUM_WARPS; warp++) preload_line(line_base(warp, 10));
-    for (int warp = 1; warp < NUM_WARPS; warp++) begin
-      issue(strided(warp, 7, OPCODE_LD, line_base(warp, 10), 4, '1));
-    end
+    for (int warp = 1; warp < NUM_WARPS; warp++) warm_issue(warp, 7, line_base(warp, 10));
     wait_idle(DRAIN);
     clear_counters();
     clear_counts();
@@ -1169,9 +1292,10 @@
 
     // Every line invalid after the FENCE
     clear_counters();
-    issue(strided(1, 1, OPCODE_LD, line_base(1, 10), 4, '1));
+    req = strided(1, 1, OPCODE_LD, line_base(1, 10), 4 * LANE_STEP, '1);
+    issue(req);
     wait_idle(DRAIN);
-    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 4);
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(sector_count(req)));
     check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 0);
   endtask
 
@@ -1276,16 +1400,16 @@
     knobs_directed();
     set_window(WARP, 4, 64);
 
-    // Rows 0 to 31 of banks 0 and 1 written, one pass per word
+    // One row per lane written in banks 0 and 1, one pass per word
     req = new_request(WARP, 0, OPCODE_ST_SHARED, '1);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       req.addr[lane] = addr_t'(4 * 32 * lane);
       req.data[lane] = next_data();
     end
-    shared_passes("bank 0 store", req, 32);
+    shared_passes("bank 0 store", req, NUM_LANES);
     for (int lane = 0; lane < NUM_LANES; lane++) req.addr[lane] = addr_t'(4 * (32 * lane + 1));
     for (int lane = 0; lane < NUM_LANES; lane++) req.data[lane] = next_data();
-    shared_passes("bank 1 store", req, 32);
+    shared_passes("bank 1 store", req, NUM_LANES);
 
     for (int ways = 1; ways <= NUM_LANES; ways++) begin
       req = new_request(WARP, ways % TAGS, OPCODE_LD_SHARED, '1);
@@ -1293,13 +1417,14 @@
       shared_passes($sformatf("%0d-way load", ways), req, ways);
     end
 
-    // Two banks in conflict at once
+    // Two banks in conflict at once, on as many rows as half the lanes reach
     for (int ways = 2; ways <= 16; ways = ways * 2 + 1) begin
       req = new_request(WARP, 0, OPCODE_LD_SHARED, '1);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         req.addr[lane] = addr_t'(4 * (32 * ((lane / 2) % ways) + lane % 2));
       end
-      shared_passes($sformatf("two-bank %0d-way load", ways), req, ways);
+      shared_passes($sformatf("two-bank %0d-way load", ways), req,
+                    ways < (NUM_LANES + 1) / 2 ? ways : (NUM_LANES + 1) / 2);
     end
 
     // Stores in conflict, highest lane of each word wins
@@ -1335,7 +1460,7 @@
       req.data[lane] = next_data();
     end
     issue(req);
-    req = new_request(WARP, 2, OPCODE_ST_SHARED, lane_range(0, 30));
+    req = new_request(WARP, 2, OPCODE_ST_SHARED, lane_range(0, NUM_LANES - 2));
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       req.addr[lane] = addr_t'(4 * 20);
       req.data[lane] = next_data();
@@ -1352,10 +1477,12 @@
     issue(store);
     wait_idle(DRAIN);
     if (mem_peek(global_word) !== store.data[NUM_LANES-1]) error("global store: highest lane lost");
-    store = strided(7, 1, OPCODE_ST, global_word, 0, lane_range(0, 30));
+    store = strided(7, 1, OPCODE_ST, global_word, 0, lane_range(0, NUM_LANES - 2));
     issue(store);
     wait_idle(DRAIN);
-    if (mem_peek(global_word) !== store.data[30]) error("global store: highest active lane lost");
+    if (mem_peek(global_word) !== store.data[NUM_LANES-2]) begin
+      error("global store: highest active lane lost");
+    end
     issue(strided(7, 2, OPCODE_LD, global_word, 0, '1));
     wait_idle(DRAIN);
   endtask
@@ -1363,6 +1490,10 @@
   // ==========================================================================
   // Errors
   // ==========================================================================
+
+  // Lanes made misaligned in the first load, lanes 5 and 9 when they exist
+  localparam int BAD_LOW = NUM_LANES > 9 ? 5 : NUM_LANES - 2;
+  localparam int BAD_HIGH = NUM_LANES > 9 ? 9 : NUM_LANES - 1;
 
   task automatic test_misaligned();
     addr_t   base;
@@ -1376,11 +1507,11 @@
 
     // Load with two misaligned lanes
     req = strided(3, 2, OPCODE_LD, base, 4, '1);
-    req.addr[5] += 1;
-    req.addr[9] += 2;
+    req.addr[BAD_LOW]  += 1;
+    req.addr[BAD_HIGH] += 2;
     issue(req);
     wait_idle(DRAIN);
-    check_error_log(ERROR_MISALIGNED, 3, 2, 5, base + 21, 1, 1);
+    check_error_log(ERROR_MISALIGNED, 3, 2, BAD_LOW, base + 4 * BAD_LOW + 1, 1, 1);
 
     // Store with lane 0 misaligned leaves that word alone
     req = strided(4, 0, OPCODE_ST, base + 64, 4, lane_range(0, 3));
@@ -1406,7 +1537,7 @@
     counts = '{default: 0};
     counts[ERROR_MISALIGNED] = 4;
     check_error_counts(counts);
-    check_error_log(ERROR_MISALIGNED, 3, 2, 5, base + 21, 1, 1);
+    check_error_log(ERROR_MISALIGNED, 3, 2, BAD_LOW, base + 4 * BAD_LOW + 1, 1, 1);
     check_reg("MEM_WRITES", ADDR_MEM_WRITES, 1);
 
     clear_errors();
@@ -1423,10 +1554,10 @@
     check_log_empty();
 
     // Half the lanes past a 256-byte window
-    req = strided(8, 1, OPCODE_LD_SHARED, addr_t'(192), 4, '1);
+    req = strided(8, 1, OPCODE_LD_SHARED, addr_t'(256 - 4 * (NUM_LANES / 2)), 4, '1);
     issue(req);
     wait_idle(DRAIN);
-    check_error_log(ERROR_WINDOW, 8, 1, 16, addr_t'(256), 1, 1);
+    check_error_log(ERROR_WINDOW, 8, 1, NUM_LANES / 2, addr_t'(256), 1, 1);
 
     // A store outside its window changes nothing
     req = strided(8, 2, OPCODE_ST_SHARED, addr_t'(400), 4, lane_range(0, 3));
@@ -1475,8 +1606,10 @@
   endtask
 
   task automatic test_fill_error();
-    addr_t base;
-    int    counts[ERROR_CAUSES];
+    addr_t   base;
+    l1_req_t req;
+    int      sectors;
+    int      counts[ERROR_CAUSES];
     knobs_directed();
     base = line_base(21, 2);
     preload_line(base);
@@ -1485,8 +1618,12 @@
     // Data still delivered to both waiters, sectors left invalid
     fill_error_percent = 100;
     fill_hold_line[base[ADDR_W-1:OFFSET_W]] = '1;
-    issue(strided(0, 0, OPCODE_LD, base, 4, '1));
-    issue(strided(1, 0, OPCODE_LD, base + 8, 4, lane_range(0, 3)));
+    req = strided(0, 0, OPCODE_LD, base, 4 * LANE_STEP, '1);
+    sectors = sector_count(req);
+    issue(req);
+    req = strided(1, 0, OPCODE_LD, base + 8, 4, lane_range(0, 3));
+    sectors += sector_count(req);
+    issue(req);
     wait_accepted(DRAIN);
     fill_hold_line.delete();
     wait_idle(DRAIN);
@@ -1494,10 +1631,12 @@
     check_error_log(ERROR_FILL, 0, 0, 0, base, 1, 1);
     check_reg("FILLS", ADDR_FILLS, 1);
 
-    issue(strided(2, 0, OPCODE_LD, base, 4, '1));
+    req = strided(2, 0, OPCODE_LD, base, 4 * LANE_STEP, '1);
+    sectors += sector_count(req);
+    issue(req);
     wait_idle(DRAIN);
     check_reg("MEM_READS", ADDR_MEM_READS, 2);
-    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 9);
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(sectors));
 
     // Acknowledgement error
     ack_error_percent = 100;
@@ -1575,7 +1714,7 @@
     knobs_directed();
     for (int set = 0; set < SETS; set++) begin
       preload_line(line_base(set, 3));
-      issue(strided(set % 8, 7, OPCODE_LD, line_base(set, 3), 4, '1));
+      warm_issue(set % 8, 7, line_base(set, 3));
     end
     wait_idle(DRAIN);
     clear_counters();
@@ -1661,7 +1800,7 @@
     for (int warp = 16; warp < 32; warp++) begin
       req = new_request(warp, 0, OPCODE_LD, lane_range(0, 8));
       req.addr[0] = hitting + addr_t'(4 * warp);
-      for (int lane = 1; lane <= 8; lane++) begin
+      for (int lane = 1; lane <= 8 && lane < NUM_LANES; lane++) begin
         req.addr[lane] = merging + addr_t'(4 * (warp + lane * 3));
       end
       issue(req);
@@ -1803,6 +1942,7 @@
     longint      clear_edge;
     longint      first_edge;
     addr_t       base;
+    l1_req_t     req;
     int          counts[ERROR_CAUSES];
     knobs_directed();
     base = line_base(24, 2);
@@ -1860,12 +2000,13 @@
     // One request of each operation
     set_window(5, 3, 1);
     clear_counters();
-    issue(strided(1, 0, OPCODE_LD, base, 4, '1));
+    req = strided(1, 0, OPCODE_LD, base, 4 * LANE_STEP, '1);
+    issue(req);
     wait_idle(DRAIN);
-    issue(strided(1, 1, OPCODE_LD, base, 4, '1));
+    issue(strided(1, 1, OPCODE_LD, base, 4 * LANE_STEP, '1));
     wait_idle(DRAIN);
-    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 4);
-    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 4);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 32'(sector_count(req)));
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 32'(sector_count(req)));
     issue(strided(2, 0, OPCODE_ST, base + 128, 4, '1));
     issue(strided(5, 0, OPCODE_ST_SHARED, addr_t'(0), 4, '1));
     wait_idle(DRAIN);

@@ -267,6 +267,18 @@ class yws_l1_random_stimulus;
              plan.ops_per_phase, plan.weight);
   endfunction
 
+  // Consecutive words of a line from a first word, so that a few of these
+  // loads cover a line when there are fewer lanes than words
+  function l1_req_t line_part_load(int warp, addr_t line_address, int first);
+    l1_req_t req;
+    req = base_request(warp, OPCODE_LD);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      req.mask[lane] = first + lane < NUM_BANKS;
+      req.addr[lane] = line_address + addr_t'(4 * ((first + lane) % NUM_BANKS));
+    end
+    return req;
+  endfunction
+
   // One load of a whole line, lanes rotated inside it
   function l1_req_t line_load(int warp, addr_t line_address);
     l1_req_t req;
@@ -335,7 +347,8 @@ task automatic random_setup();
     end
   end
 
-  // Windows, then every word of each window written once
+  // Windows, then every word of each window written once, in several
+  // stores per row when there are fewer lanes than banks
   for (int warp = 0; warp < stimulus.plan.warps; warp++) begin
     stimulus.next_tag[warp]    = pick_range(0, TAGS - 1);
     stimulus.window_size[warp] = pick_range(1, stimulus.plan.window_units);
@@ -343,11 +356,13 @@ task automatic random_setup();
   end
   for (int warp = 0; warp < stimulus.plan.warps; warp++) begin
     for (int row = 0; row < stimulus.window_size[warp]; row++) begin
-      req = stimulus.base_request(warp, OPCODE_ST_SHARED);
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        req.addr[lane] = addr_t'(row * LINE_BYTES + 4 * (lane % NUM_BANKS));
+      for (int first = 0; first < NUM_BANKS; first += NUM_LANES) begin
+        req = stimulus.base_request(warp, OPCODE_ST_SHARED);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          req.addr[lane] = addr_t'(row * LINE_BYTES + 4 * ((first + lane) % NUM_BANKS));
+        end
+        send(req);
       end
-      send(req);
     end
   end
 endtask
@@ -462,6 +477,10 @@ localparam addr_t PERF_MISS_BASE = 32'h0400_0000;
 localparam int PERF_HIT_LINES = SETS;
 localparam int PERF_CONFLICT_UNITS = 32;
 
+// The targets are figures of a 32-lane block. At another lane count the
+// workloads run scaled and their figures are printed without a target.
+localparam bit PERF_TARGETS = NUM_LANES == 32;
+
 function automatic void perf_quiet_knobs();
   mem_latency_min       = 20;
   mem_latency_max       = 20;
@@ -478,6 +497,10 @@ function automatic void perf_quiet_knobs();
 endfunction
 
 function automatic void perf_report(string name, real figure, real target);
+  if (!PERF_TARGETS) begin
+    $display("PERF %s %0.3f at %0d lanes, no target", name, figure, NUM_LANES);
+    return;
+  end
   $display("PERF %s %0.3f target %0.2f", name, figure, target);
   if (figure < target) error($sformatf("%s %0.3f below the target %0.2f", name, figure, target));
 endfunction
@@ -497,7 +520,13 @@ endtask
 
 task automatic perf_warm_lines(addr_t base, int lines);
   for (int line = 0; line < lines; line++) begin
-    send(stimulus.line_load(line % NUM_WARPS, base + addr_t'(line * LINE_BYTES)));
+    if (NUM_LANES >= NUM_BANKS) begin
+      send(stimulus.line_load(line % NUM_WARPS, base + addr_t'(line * LINE_BYTES)));
+    end else begin
+      for (int first = 0; first < NUM_BANKS; first += NUM_LANES) begin
+        send(stimulus.line_part_load(line % NUM_WARPS, base + addr_t'(line * LINE_BYTES), first));
+      end
+    end
   end
   wait_idle(RANDOM_DRAIN);
 endtask
@@ -535,11 +564,14 @@ task automatic test_perf_shared();
     set_window(warp_t'(warp), warp * window_units, window_units);
   end
   for (int index = 0; index < NUM_WARPS * window_units; index++) begin
-    req = stimulus.base_request(index % NUM_WARPS, OPCODE_ST_SHARED);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      req.addr[lane] = addr_t'((index / NUM_WARPS) * LINE_BYTES + 4 * (lane % NUM_BANKS));
+    for (int first = 0; first < NUM_BANKS; first += NUM_LANES) begin
+      req = stimulus.base_request(index % NUM_WARPS, OPCODE_ST_SHARED);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        req.addr[lane] = addr_t'((index / NUM_WARPS) * LINE_BYTES +
+                                 4 * ((first + lane) % NUM_BANKS));
+      end
+      send(req);
     end
-    send(req);
   end
   wait_idle(RANDOM_DRAIN);
 
@@ -576,7 +608,7 @@ task automatic test_perf_conflict();
   perf_quiet_knobs();
   set_window(warp_t'(0), 0, PERF_CONFLICT_UNITS);
   exact = 0;
-  for (int ways = 1; ways <= NUM_BANKS; ways++) begin
+  for (int ways = 1; ways <= NUM_BANKS && ways <= NUM_LANES; ways++) begin
     bank = (ways * 5) % NUM_BANKS;
     foreach (order[lane]) order[lane] = lane;
     order.shuffle();
@@ -608,7 +640,9 @@ task automatic test_perf_conflict();
       end
     end
   end
-  $display("PERF perf_conflict %0d target %0d", exact, 2 * NUM_BANKS);
+  if (PERF_TARGETS) $display("PERF perf_conflict %0d target %0d", exact, 2 * NUM_BANKS);
+  else $display("PERF perf_conflict %0d of %0d exact at %0d lanes, no target", exact, 2 * NUM_LANES,
+                NUM_LANES);
 endtask
 
 // Isolated hits from random warps, then a stream at one request every two
@@ -643,8 +677,12 @@ task automatic test_perf_latency();
   high = model.latency_max;
   $display("[%0d] hit latency %0d..%0d cycles over %0d lanes", cycle, low, high,
            model.latency_count);
-  $display("PERF perf_latency %0d target %0d", high, PERF_LATENCY_STATED);
   if (model.latency_count == 0) error("no load written back");
+  if (!PERF_TARGETS) begin
+    $display("PERF perf_latency %0d..%0d at %0d lanes, no target", low, high, NUM_LANES);
+    return;
+  end
+  $display("PERF perf_latency %0d target %0d", high, PERF_LATENCY_STATED);
   if (low != high) error($sformatf("hit latency varies from %0d to %0d cycles", low, high));
   if (high > longint'(PERF_LATENCY_LIMIT)) begin
     error($sformatf("hit latency %0d above %0d cycles", high, PERF_LATENCY_LIMIT));

@@ -7,7 +7,7 @@
   localparam int SOURCE_ACK = 2;
   localparam int SOURCES = 3;
   localparam int ERROR_WARP = 9;
-  localparam int ERROR_LANE = 3;
+  localparam int ERROR_LANE = NUM_LANES > 3 ? 3 : NUM_LANES - 1;
   localparam int ERROR_ENTRY = 7;
   localparam longint WRITE_LIMIT = 1015;
   localparam longint WRITE_SLACK = longint'(MEM_DEPTH);
@@ -34,20 +34,40 @@
   // Request shapes
   // ==========================================================================
 
+  // Word of a lane when a run of words has more words than lanes, so that
+  // the lanes still reach its first and its last word
+  function automatic int spread_word(int lane, int lanes, int words);
+    return lanes > 1 ? lane * (words - 1) / (lanes - 1) : 0;
+  endfunction
+
   // Lanes on consecutive words of a line from a first word
   function automatic l1_req_t words_request(int warp, int tag, logic [OPCODE_W-1:0] opcode,
                                             addr_t line, int first, int count);
-    return strided(warp, tag, opcode, line + addr_t'(4 * first), 4, lane_range(0, count - 1));
+    l1_req_t req;
+    int      lanes;
+    lanes = count < NUM_LANES ? count : NUM_LANES;
+    req   = strided(warp, tag, opcode, line + addr_t'(4 * first), 4, lane_range(0, lanes - 1));
+    for (int lane = 0; lane < lanes; lane++) begin
+      req.addr[lane] = line + addr_t'(4 * (first + spread_word(lane, lanes, count)));
+    end
+    return req;
+  endfunction
+
+  // Lanes of one run of a two-run request, count or half the lanes
+  function automatic int run_lanes(int count);
+    return 2 * count <= NUM_LANES ? count : NUM_LANES / 2;
   endfunction
 
   // Lanes on two runs of words of one line
   function automatic l1_req_t two_runs(int warp, int tag, logic [OPCODE_W-1:0] opcode, addr_t line,
                                        int first, int second, int count);
     l1_req_t req;
-    req = strided(warp, tag, opcode, line, 4, lane_range(0, 2 * count - 1));
-    for (int lane = 0; lane < count; lane++) begin
-      req.addr[lane]         = line + addr_t'(4 * (first + lane));
-      req.addr[count + lane] = line + addr_t'(4 * (second + lane));
+    int      lanes;
+    lanes = run_lanes(count);
+    req   = strided(warp, tag, opcode, line, 4, lane_range(0, 2 * lanes - 1));
+    for (int lane = 0; lane < lanes; lane++) begin
+      req.addr[lane]         = line + addr_t'(4 * (first + spread_word(lane, lanes, count)));
+      req.addr[lanes + lane] = line + addr_t'(4 * (second + spread_word(lane, lanes, count)));
     end
     return req;
   endfunction
@@ -140,8 +160,13 @@
     addr_t   old_line[WAYS];
     addr_t   new_line[WAYS];
     addr_t   swap;
-    l1_req_t req;
+    addr_t   hits[$];
+    addr_t   misses[$];
+    addr_t   mixed[$];
     int      per_line;
+    int      lanes;
+    int      hit_lanes;
+    int      miss_lanes;
     knobs_directed();
     mem_latency_min = 0;
     mem_latency_max = 0;
@@ -152,7 +177,12 @@
       preload_line(old_line[way]);
       preload_line(new_line[way]);
     end
-    per_line = NUM_LANES / WAYS;
+    // With fewer lanes than ways the lines take several requests, from
+    // warps of their own so that they still go back to back
+    lanes      = NUM_LANES >= WAYS ? NUM_LANES : WAYS;
+    per_line   = lanes / WAYS;
+    hit_lanes  = NUM_LANES >= WAYS ? NUM_LANES / WAYS : 1;
+    miss_lanes = NUM_LANES - hit_lanes >= WAYS ? NUM_LANES - hit_lanes : WAYS;
 
     for (int pass = 0; pass < 4; pass++) begin
       // Every sector of the lines to hit made valid
@@ -161,27 +191,25 @@
       wb_ready_hold_low = pass % 2 == 0;
 
       // Hits first, in a request of their own or ahead in the same request
+      hits.delete();
+      misses.delete();
+      mixed.delete();
       if (pass < 2) begin
-        req = new_request(0, pass, OPCODE_LD, '1);
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          req.addr[lane] = old_line[lane / per_line] + addr_t'(4 * ((lane * 5 + pass) % NUM_BANKS));
+        for (int lane = 0; lane < lanes; lane++) begin
+          hits.push_back(old_line[lane / per_line] + addr_t'(4 * ((lane * 5 + pass) % NUM_BANKS)));
+          misses.push_back(new_line[lane / per_line] + addr_t'(4 * ((lane * 3) % NUM_BANKS)));
         end
-        issue(req);
-        req = new_request(1, pass, OPCODE_LD, '1);
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          req.addr[lane] = new_line[lane / per_line] + addr_t'(4 * ((lane * 3) % NUM_BANKS));
-        end
-        issue(req);
+        issue_lanes('{0, 3, 4, 5}, pass, OPCODE_LD, hits, 1'b1);
+        issue_lanes('{1, 6, 7, 8}, pass, OPCODE_LD, misses, 1'b1);
       end else begin
-        req = new_request(2, pass, OPCODE_LD, '1);
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (lane < per_line) begin
-            req.addr[lane] = old_line[pass % WAYS] + addr_t'(4 * ((lane * 7) % NUM_BANKS));
+        for (int lane = 0; lane < hit_lanes + miss_lanes; lane++) begin
+          if (lane < hit_lanes) begin
+            mixed.push_back(old_line[pass % WAYS] + addr_t'(4 * ((lane * 7) % NUM_BANKS)));
           end else begin
-            req.addr[lane] = new_line[(lane - per_line) % WAYS] + addr_t'(4 * (lane % NUM_BANKS));
+            mixed.push_back(new_line[(lane - hit_lanes) % WAYS] + addr_t'(4 * (lane % NUM_BANKS)));
           end
         end
-        issue(req);
+        issue_lanes('{2, 9, 10, 11}, pass, OPCODE_LD, mixed, 1'b1);
       end
       wait_cycles(150);
       wb_ready_hold_low = 0;
@@ -269,6 +297,7 @@
   task automatic test_closed_entry_fills();
     addr_t   base;
     addr_t   bypassed;
+    l1_req_t req;
     longint  target;
     knobs_directed();
     clear_counters();
@@ -331,10 +360,13 @@
     // Sector 0 stays valid and sector 3 was read again for the rejected load.
     // Both bypass loads left their sectors invalid.
     clear_counters();
-    issue(strided(10, 0, OPCODE_LD, bypassed, 4, '1));
+    req = strided(10, 0, OPCODE_LD, bypassed, 4 * LANE_STEP, '1);
+    issue(req);
     wait_idle(DRAIN);
-    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS, 2);
-    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES, 2);
+    check_reg("SECTOR_HITS", ADDR_SECTOR_HITS,
+              32'($countones(sector_mask(req, bypassed) & 4'b1001)));
+    check_reg("SECTOR_MISSES", ADDR_SECTOR_MISSES,
+              32'($countones(sector_mask(req, bypassed) & 4'b0110)));
   endtask
 
   // ==========================================================================
