@@ -50,7 +50,7 @@ CFLAGS_UNIT  := -CFLAGS -O0
 # functions and setup code is built at -O0
 CFLAGS_TOP   := --output-split-cfuncs 2000
 
-.PHONY: all lint elab test unit top model synth mutants mutants-check formal clean help
+.PHONY: all lint elab test unit top l1-lanes model synth mutants mutants-check formal clean help
 all: lint test elab
 
 help:
@@ -130,8 +130,16 @@ TOP_RUNS     := $(BUILD)/top/runs.done
 L1_TOP_RUNS  := $(BUILD)/l1/top/runs.done
 
 # Top-level builds take longest, so they are started first
-test: $(L1_TOP_RUNS) $(TOP_RUNS) $(UNIT_RESULTS) $(L1_UNIT_RESULTS)
-	dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list
+test: $(L1_TOP_RUNS) $(TOP_RUNS) $(UNIT_RESULTS) $(L1_UNIT_RESULTS) l1-lanes
+	dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list \
+	  $(L1_LANES_DIR)/l1 dv/l1/tests/tests.list
+
+# The L1 list runs a second time at the lane count of the L1 unit layouts,
+# in a build folder of its own, which make coverage does not read
+L1_LANES_DIR  = $(BUILD)/l1_lanes$(PNR_L1_LANES)
+
+l1-lanes:
+	+$(MAKE) BUILD=$(L1_LANES_DIR) L1_LANES=$(PNR_L1_LANES) $(L1_LANES_DIR)/l1/top/runs.done
 
 $(TOP_RUNS): $(TOP_BINS) dv/tests/tests.list dv/tools/regress
 	@rm -f $(BUILD)/top/*/*.result $(BUILD)/top/*/*.dat
@@ -319,8 +327,8 @@ GLS_VARIANTS ?= single
 GLS_CORES    ?= 2
 
 # The L1 is reduced by its lane count alone, and its line-wide queues, tag
-# array and PRT do not shrink with it. The smoke test reads shared words that
-# only 32 lanes write, so the L1 runs ops_each.
+# array and PRT do not shrink with it. Its gate-level run was measured with
+# ops_each, from before the tests ran at any lane count.
 GLS_L1_LANES ?= 2
 GLS_L1_TEST  ?= ops_each
 

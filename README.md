@@ -156,7 +156,8 @@ make lint test elab coverage formal mutants-check
 `make lint` runs Verilator `-Wall` and slang on both variants and on the L1,
 `make test` builds and runs the unit testbenches and the top-level tests listed
 in `dv/tests/tests.list` on both variants and in `dv/l1/tests/tests.list` on
-the L1, and `make elab` reads each whole design with Yosys and fails on a
+the L1, at 32 lanes and again at the 4 lanes of the L1 unit layouts
+(`L1_LANES` builds the L1 top at another count), and `make elab` reads each whole design with Yosys and fails on a
 latch, a combinational loop or a driver conflict.
 Every simulation of `make test` is built with Verilator line, branch and
 user coverage, and each run writes its own data file. `make coverage` merges
@@ -496,10 +497,15 @@ been run since.
   once their credits have returned. Up to 14 were seen (`accept_stall_full`).
 - All 30 L1 planted faults have been run. 29 are killed, and L28 survives
   and is waived with an equivalence proof (`doc/l1/mutants.rst`).
-- Most L1 top-level tests are written for 32 lanes, and 27 of the 46 fail at
-  2 lanes on their own expectations, none on a checker assertion. The
-  gate-level run therefore uses `ops_each`, and the L1 unit layouts are not
-  simulated at their lane count.
+- The L1 top-level list runs at 32 and 4 lanes in `make test`, and passed
+  at 2 lanes too when run by hand (107 of 107 runs at each count). Below 32
+  lanes the conflict sweeps stop at the lane count and the performance tests
+  report their figures without targets. The L1 gate-level run still uses
+  `ops_each`. The L1 tests and the lookup unit testbench are written for the
+  default sizes of the sets, the PRT and the memory FIFO, and most of them fail
+  at the reduced sizes of the L1 layouts on their own expectations, so those
+  sizes are not simulated. At a memory FIFO depth of 2, `perf_hit` measured
+  0.500.
 - `.ci/run` has not been shown to finish within 45 minutes. Its last run
   took 76 minutes on a machine that was also running layout flows, and no run
   has been made on an otherwise idle machine since the builds were shared
