@@ -75,6 +75,11 @@ module yws_l1_csr_chk
   )))
   else $error("APB request changed between setup and access");
 
+  a_penable_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_access && l1_apb_pready_x |=> !apb_l1_penable_x)
+  else $error("PENABLE held after a completed access");
+
   a_pready_high :
   assert property (@(posedge clk) disable iff (!rst_n) l1_apb_pready_x)
   else $error("PREADY low out of reset");

@@ -1,5 +1,5 @@
 // ============================================================================
-// yws_l1_req_chk.sv : request queue, credit and A record checks
+// yws_l1_req_chk.sv : request queue, credit, window and A record checks
 // ============================================================================
 
 module yws_l1_req_chk
@@ -89,6 +89,34 @@ module yws_l1_req_chk
   else $error("more than REQ_DEPTH credits outstanding");
 
   // ==========================================================================
+  // Window port
+  // ==========================================================================
+
+  logic       window_stall_q;
+  l1_window_t window_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_stall_q <= 1'b0;
+    end else begin
+      window_stall_q <= cta_l1_window_valid_x && !l1_cta_window_ready_x;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_q <= cta_l1_window_x;
+  end
+
+  a_window_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) window_stall_q |-> cta_l1_window_valid_x)
+  else $error("window write dropped before ready");
+
+  a_window_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_stall_q |-> (cta_l1_window_x == window_q))
+  else $error("window write changed before ready");
+
+  // ==========================================================================
   // Queue
   // ==========================================================================
 
@@ -123,6 +151,12 @@ module yws_l1_req_chk
     reset_held_q && !rst_n |-> !req_co_valid_a && !l1_ws_credit_q && !l1_cta_window_ready_x &&
     !req_csr_error_valid_a && !req_csr_events_a.request)
   else $error("valid, ready or credit high in reset");
+
+  // The requester holds no credit in reset, so a request there is sent
+  // without one
+  a_request_in_reset :
+  assert property (@(posedge clk) reset_held_q && !rst_n |-> !ws_l1_req_valid_q)
+  else $error("request sent in reset");
 
   // ==========================================================================
   // A output
