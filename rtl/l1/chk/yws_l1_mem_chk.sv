@@ -1,5 +1,5 @@
 // ============================================================================
-// yws_l1_mem_chk.sv : memory FIFO, reservation and write count checks
+// yws_l1_mem_chk.sv : memory FIFO, slot, fill port and write count checks
 // ============================================================================
 
 module yws_l1_mem_chk
@@ -22,6 +22,7 @@ module yws_l1_mem_chk
     input l1_mem_req_t l1_mem_req_m,
     input logic        mem_l1_fill_valid_m,
     input logic        l1_mem_fill_ready_m,
+    input l1_fill_t    mem_l1_fill_m,
     input logic        mem_l1_ack_valid_m,
 
     // Internal state
@@ -231,6 +232,97 @@ module yws_l1_mem_chk
   a_fv_mem_order :
   assert property (@(posedge clk) disable iff (!rst_n) req_pop |-> (l1_mem_req_m == order_q[order_head_q]))
   else $error("memory request left out of push order");
+
+  // ==========================================================================
+  // Fill port
+  // ==========================================================================
+
+  logic     fill_stall_q;
+  l1_fill_t fill_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_stall_q <= 1'b0;
+    end else begin
+      fill_stall_q <= mem_l1_fill_valid_m && !l1_mem_fill_ready_m;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_port_q <= mem_l1_fill_m;
+  end
+
+  a_fill_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_stall_q |-> mem_l1_fill_valid_m)
+  else $error("fill dropped before ready");
+
+  a_fill_payload_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_stall_q |-> (mem_l1_fill_m == fill_port_q))
+  else $error("fill changed before ready");
+
+  // Reads sent and not yet filled, up to one per sector for each entry
+  sector_mask_t [PRT_ENTRIES-1:0][SECTORS-1:0] read_open_q;
+  sector_mask_t [PRT_ENTRIES-1:0]              read_sectors;
+  logic                                        read_sent;
+  logic                                        fill_taken;
+  sector_mask_t                                fill_sectors;
+  logic                                        fill_checked;
+  logic         [SECTORS-1:0]                  fill_match;
+  logic         [SECTORS-1:0]                  read_slot_free;
+  logic         [SECTORS-1:0]                  read_slot;
+
+  assign read_sent    = l1_mem_req_valid_m && mem_l1_req_ready_m && !l1_mem_req_m.write;
+  assign fill_taken   = mem_l1_fill_valid_m && l1_mem_fill_ready_m;
+  assign fill_sectors = mem_l1_fill_m.sectors;
+
+  always_comb begin
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      read_sectors[e] = '0;
+      for (int k = 0; k < SECTORS; k++) begin
+        read_sectors[e] |= read_open_q[e][k];
+      end
+    end
+    read_slot = '0;
+    for (int k = SECTORS - 1; k >= 0; k--) begin
+      fill_match[k]     = (read_open_q[mem_l1_fill_m.id][k] != '0) &&
+          (read_open_q[mem_l1_fill_m.id][k] == fill_sectors);
+      read_slot_free[k] = read_open_q[l1_mem_req_m.id][k] == '0;
+      if (read_slot_free[k]) read_slot = SECTORS'(1) << k;
+    end
+  end
+
+  // A fill for an entry with no read open, or with a sector outside the
+  // open reads, is a logged protocol error, which the tests inject. Only
+  // the other fills are held to the sectors of one read.
+  assign fill_checked = fill_taken && (read_sectors[mem_l1_fill_m.id] != '0) &&
+      ((fill_sectors & ~read_sectors[mem_l1_fill_m.id]) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q <= '0;
+    end else begin
+      for (int k = 0; k < SECTORS; k++) begin
+        if (fill_checked && fill_match[k]) begin
+          read_open_q[mem_l1_fill_m.id][k] <= '0;
+        end
+        if (read_sent && read_slot[k]) begin
+          read_open_q[l1_mem_req_m.id][k] <= l1_mem_req_m.sectors;
+        end
+      end
+    end
+  end
+
+  a_fill_whole_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_checked |-> (fill_match != '0))
+  else $error("fill of entry %0d sectors %b is not one read", mem_l1_fill_m.id, fill_sectors);
+
+  a_read_sectors_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_sent |-> (l1_mem_req_m.sectors != '0) &&
+    ((l1_mem_req_m.sectors & read_sectors[l1_mem_req_m.id]) == '0))
+  else $error("read of entry %0d sectors %b overlaps its open reads", l1_mem_req_m.id,
+              l1_mem_req_m.sectors);
 
   // ==========================================================================
   // Fill buffer
