@@ -8,3 +8,4 @@ rtl/l1/chk/yws_l1_resp_chk.sv
 rtl/l1/chk/yws_l1_tag_chk.sv
 rtl/l1/chk/yws_l1_prt_chk.sv
 rtl/l1/chk/yws_l1_csr_chk.sv
+rtl/l1/chk/yws_l1_chk.sv
