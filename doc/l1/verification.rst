@@ -211,23 +211,85 @@ Test                       Content
 4. Assertions
 =============
 
+4.1 Checkers
+------------
+
 Every L1 unit has a checker module in ``rtl/l1/chk``, bound to the unit by a
-``bind`` statement and compiled into every unit and top-level test. The RAM
+``bind`` statement and compiled into every unit and top-level test. A further
+checker, ``yws_l1_chk``, is bound to ``yws_l1`` itself for the rules that span
+the ports of two units, and is compiled into the top-level tests only. The RAM
 wrappers keep the checkers they have in the issue engine. The checkers are
 listed below.
 
 ======================== ===============================================================================
 Checker                  Checks
 ======================== ===============================================================================
-``yws_l1_req_chk``       Credits conserved and never spent without one, queue levels, outputs quiet in reset, A record held while stalled, error events, shared matrices
+``yws_l1_chk``           Tag reuse by the requester, against the accepts taken and the lanes still owed writebacks
+``yws_l1_req_chk``       Credits conserved and never spent without one, no request in reset, window write held while stalled, queue levels, outputs quiet in reset, A record held while stalled, error events, shared matrices
 ``yws_l1_coalesce_chk``  Handshakes held, one access per cycle, reservations only when available, every lane leaving exactly once, N passes for an N-way conflict, FENCE only with writes idle, fill wait bound, fill and access in different banks, store data of the highest lane
 ``yws_l1_tag_chk``       A line in one way, forwarded view equal to the flops, victims unreserved, decision lanes, waiting warps and recorded sets, hold turn order, hold start, end and limit, resources kept for the holder
 ``yws_l1_prt_chk``       A line in one entry, forwarded match, allocation into a free entry, merges into open pending entries, waiter lists from head to tail, free counts, replays only of complete entries, last flag
 ``yws_l1_data_chk``      Known commands, one of read, write and fill per bank, shared rows per bank
-``yws_l1_mem_chk``       FIFO levels, slot reservations never beyond the FIFO, request held while stalled, fill buffer ready and handshake, write count within its range
+``yws_l1_mem_chk``       FIFO levels, slot reservations never beyond the FIFO, request held while stalled, reads of one entry on disjoint sectors, fill held while stalled, every fill the sectors of one open read, fill buffer ready and handshake, write count within its range
 ``yws_l1_resp_chk``      Record and accept slot reservations, record gathering, lanes written once, ports held while stalled, writeback only after its accept
 ``yws_l1_csr_chk``       APB3 protocol, error log order and clear, interrupt level, every error counted, counter step and clear
 ======================== ===============================================================================
+
+4.2 Input Rules
+---------------
+
+The rules that the Yucay-WS L1 Interface Specification places on the
+requester, the memory side, the window port and the APB host are checked by
+the assertions below, each in the checker of the unit that first sees the
+port. The section is that of the specification which states the rule.
+
+===================================================================== ======= ============================ =======================
+Rule                                                                  Section Assertion                    Checker
+===================================================================== ======= ============================ =======================
+A request is sent only while the requester holds a credit             2.2     ``a_request_with_credit``    ``yws_l1_req_chk``
+No request is sent while internal reset is asserted                   2.2, 10 ``a_request_in_reset``       ``yws_l1_req_chk``
+A load of a tag still owed writebacks waits for the earlier accept    2.2     ``a_tag_reuse_accepted``     ``yws_l1_chk``
+Such a load carries the destination of the earlier load               2.2     ``a_tag_reuse_dst``          ``yws_l1_chk``
+Such a load names none of the lanes still owed                        2.2     ``a_tag_reuse_disjoint``     ``yws_l1_chk``
+A window write is held until taken                                    2, 2.5  ``a_window_valid_held``      ``yws_l1_req_chk``
+A waiting window write keeps its record                               2, 2.5  ``a_window_payload_held``    ``yws_l1_req_chk``
+A fill is held until taken                                            2, 2.7  ``a_fill_valid_held``        ``yws_l1_mem_chk``
+A waiting fill keeps its record                                       2, 2.7  ``a_fill_payload_held``      ``yws_l1_mem_chk``
+A fill carries every sector of one read, and no other                 2.7     ``a_fill_whole_read``        ``yws_l1_mem_chk``
+PENABLE is high only with PSEL                                        2.9     ``a_penable_with_psel``      ``yws_l1_csr_chk``
+An access phase follows a setup phase                                 2.9     ``a_access_after_setup``     ``yws_l1_csr_chk``
+A setup phase is followed by an access phase                          2.9     ``a_setup_then_access``      ``yws_l1_csr_chk``
+Address, direction and write data are held from setup to access       2.9     ``a_request_stable``         ``yws_l1_csr_chk``
+PENABLE falls after an access completes                               2.9     ``a_penable_drops``          ``yws_l1_csr_chk``
+===================================================================== ======= ============================ =======================
+
+The tag reuse checks follow every load from its request to its accept and
+count the accepted lanes of each warp and tag until they are written back.
+Lanes are owed from the accept that accepts them, and before its accept a
+load with lanes counts as owing them all. An accept or a writeback taken in
+the cycle of the new request counts as done, because the request reaches the
+writeback records well after that cycle. The rule names disjoint masks, and
+the checks read this as the new mask against the lanes still owed, since a
+resend carries lanes of the earlier request's mask.
+
+A load with an empty mask owes no writeback, so the rule lets a later load of
+its warp and tag go before its accept is taken. The block still opens a
+writeback record for the empty load, and a replay of the later load then
+matches both records and fails ``a_replay_match_single``. The input checks
+follow the rule as written and do not flag this case.
+
+A fill is checked against the reads that left the memory request port and have
+not been filled. A fill for an entry with no open read, or with a sector
+outside the open reads, is not checked, because the block takes, drops and
+logs it as ``ERROR_FILL_PROTOCOL`` and the tests inject such fills on purpose.
+For the same reason an acknowledgement with no write outstanding is left to
+``ERROR_ACK_PROTOCOL``. The rules of the specification (section 5.5) that
+every read gets a fill and every write an acknowledgement are checked at the
+end of each run, when the block must be idle. That a read returns the writes
+that reached memory before it, and that no fill or acknowledgement follows
+reset for a request made before it, cannot be told apart at the ports from a
+write by another agent or from a protocol error, so they have no assertion.
+The reference model checks every load value instead.
 
 5. Coverage
 ===========
