@@ -12,7 +12,8 @@ reported the faults that could be shown. Findings L1-DR-1 to L1-DR-6 were
 fixed in the plan before the RTL was written. L1-DR-7 and L1-DR-8 were found
 later in a review of the tag unit and of the reject and progress rules, and
 L1-DR-9 by the streaming-miss measurement. They were fixed in the RTL.
-L1-DR-10 was found while the response unit was proved, and was fixed in the
+L1-DR-10 was found while the response unit was proved, and L1-DR-11 while the
+input rules were written as assertions. Both were fixed in the
 specification. Every fix is part of the Yucay-WS L1 Interface Specification.
 
 2. Findings
@@ -149,6 +150,18 @@ the test or run that covers it. Test names are top-level tests of
      - ``make formal`` (``l1_resp``, a bounded run with the single-match
        property added finds the case at step 4 without the rule), response
        checker (``a_replay_match_single``), ``resend_gather``
+   * - L1-DR-11
+     - Warp 3 sends a load with tag 2 and an empty mask. Before its accept
+       response is taken, it sends a one-lane load with tag 2 that misses.
+       The empty load owes no writeback, so the rule of L1-DR-10 as first
+       written allowed this, but the block opens a writeback record for the
+       empty load as well, and the replayed lane matches both records.
+     - Medium
+     - The specification requires the earlier accept to be taken before any
+       load reuses its tag, an empty load included.
+     - Top-level checker (``a_tag_reuse_accepted``), shown to fire on this
+       sequence in a directed run that is not in the test list;
+       ``a_replay_match_single``
 
 3. Findings of the Protocol Models
 ==================================

@@ -109,14 +109,16 @@ most one pulse per cycle. A credit returns when the request moves on to address
 formation, well before its accept response. A request sent without a credit
 is a protocol violation, and the behaviour of the block is then undefined.
 
-``tag`` and ``dst`` are not interpreted. A warp may send a load with a tag that
-an earlier load of the same warp still owes writebacks for only when both carry
-the same ``dst``, their masks are disjoint and the accept response of the
-earlier load has been taken. This is the case when the issue engine sends the
-rejected lanes of a load again, and the block may then write lanes of both back
-in one transfer. A load sent with that tag before the earlier accept is taken
-is a protocol violation, because a replay could then match the writeback
-records of both loads.
+``tag`` and ``dst`` are not interpreted. A warp may send a load with the tag of
+an earlier load of the same warp only once the accept response of the earlier
+load has been taken, also when the earlier load has an empty mask. If the
+earlier load still owes writebacks, both must carry the same ``dst`` and the
+new mask must hold none of the lanes still owed. This is the case when the
+issue engine sends the rejected lanes of a load again, and the block may then
+write lanes of both back in one transfer. A load sent with that tag before the
+earlier accept is taken is a protocol violation, because a replay could then
+match the writeback records of both loads. The block opens a writeback record
+for every load, an empty one included.
 
 2.3 Accept
 ----------

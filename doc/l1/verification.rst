@@ -272,11 +272,11 @@ writeback records well after that cycle. The rule names disjoint masks, and
 the checks read this as the new mask against the lanes still owed, since a
 resend carries lanes of the earlier request's mask.
 
-A load with an empty mask owes no writeback, so the rule lets a later load of
-its warp and tag go before its accept is taken. The block still opens a
-writeback record for the empty load, and a replay of the later load then
-matches both records and fails ``a_replay_match_single``. The input checks
-follow the rule as written and do not flag this case.
+The rule also holds after a load with an empty mask, which owes no writeback
+but still opens a writeback record. Without it, a one-lane miss sent on the
+same tag before the empty load's accept is taken replays into both records
+and fails ``a_replay_match_single``, while every other input check stays
+quiet. ``a_tag_reuse_accepted`` flags that request at the port.
 
 A fill is checked against the reads that left the memory request port and have
 not been filled. A fill for an entry with no open read, or with a sector
@@ -816,4 +816,6 @@ response harness with ``a_replay_match_single`` added finds a replay that
 matches two records at step 4, whose lanes would be written back twice. The
 issue engine keeps the rule, because an LDST instruction holds its collector
 unit until its last accept response, and the L1 requester model waits for
-each accept of a warp as well.
+each accept of a warp as well. The top-level checker ``yws_l1_chk`` checks the rule at the
+request port (``a_tag_reuse_accepted``, ``a_tag_reuse_dst`` and
+``a_tag_reuse_disjoint``, section 4.2).

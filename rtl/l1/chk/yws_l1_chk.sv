@@ -90,20 +90,20 @@ module yws_l1_chk
     end
   end
 
-  // An earlier load of the warp and tag with lanes and no accept taken. The
-  // accept leaving in the request's own cycle counts as taken.
+  // An earlier load of the warp and tag with no accept taken, an empty one
+  // included. The accept leaving in the request's own cycle counts as taken.
   logic earlier_waiting;
 
   always_comb begin
     earlier_waiting = 1'b0;
     for (int i = 0; i < SENT_DEPTH; i++) begin
-      // The destination is not compared here
+      // The destination and mask are not compared here
       /* verilator lint_off UNUSEDSIGNAL */
       sent_t entry;
       /* verilator lint_on UNUSEDSIGNAL */
       entry = sent_q[SENT_PTR_W'(sent_head_q + SENT_PTR_W'(i))];
       if ((i < int'(sent_count_q)) && !(accept_pop && (i == 0)) && entry.load &&
-          (entry.mask != '0) && (entry.warp == request.warp) && (entry.tag == request.tag)) begin
+          (entry.warp == request.warp) && (entry.tag == request.tag)) begin
         earlier_waiting = 1'b1;
       end
     end
