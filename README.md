@@ -484,10 +484,11 @@ been run since.
   entries and 64 waiters the list proof did not finish within 540 s. The tag
   unit, the memory interface and the response unit are proved at full size
   apart from the lane count.
-- A replay matching one writeback record only rests on the rule that a load
-  reuses a tag only after the earlier accept response has been taken. The
-  block does not check its requester for it, and the response checker's
-  `a_replay_match_single` catches a break of the rule in simulation only.
+- A replay matching one writeback record rests on the rule that a load
+  reuses a tag only after the earlier accept response has been taken, an
+  empty load included. The block has no hardware check of its requester for
+  it. The top-level checker `yws_l1_chk` flags a break at the request port in
+  simulation, as it does for the other input rules of the specification.
 - Between two progress holds nothing is kept for any warp for up to two
   cycles, so the entry kept for a holder whose hold runs out can be taken by
   any warp, not only the next in turn. The specification's wording allows
