@@ -256,7 +256,7 @@ was measured on. The sections that follow give the detail.
 | Engine issue rate and latency           | `make test` (`perf`)  | `e60909b`                   | single 0.862, dual 1.696 per cycle; latency 4.028 and 4.212 |
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
-| L1 full-size synthesis                  | `make synth`          | `9a20256`                   | no negative setup slack; hold -1.68 ps                      |
+| L1 full-size synthesis                  | `make synth`          | `e297ca5`                   | no negative setup or hold slack after repair                |
 | Unit layouts                            | `make pnr`            | per row of the layout table | 20 of 25 engine units pass under the budget; no L1 layout   |
 | Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
@@ -386,29 +386,31 @@ These figures were measured on commit `e60909b`. The streaming-miss figure was
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
-The L1 was synthesized at full size by `make synth` on the RTL of commit
-`9a20256`, before the progress-hold change, with the flow and timing steps of
-the issue engine.
+The L1 was synthesized at full size by `make synth` on commit `e297ca5`, with
+the progress hold and with the flow and timing steps of the issue engine,
+including the hold repair. The package's later size macros for the layouts
+leave the default netlist as it was (a flattened netlist compared before and
+after).
 
 | Figure                                          | L1                      |
 |-------------------------------------------------|-------------------------|
-| Cells, macros included                          | 522,138                 |
-| Area (um2), macros included                     | 87,512                  |
+| Cells, macros included                          | 522,001                 |
+| Area (um2), macros included                     | 87,654                  |
 | `fakeram7_256x32` macros, `fakeregfile_64x64` tiles | 64, 4               |
-| Worst setup slack, slow corner, mapped (ps)     | +392 (port to port), +668 between flops |
+| Worst setup slack, slow corner, mapped (ps)     | +392 (port to port), +654 between flops |
 | Worst setup slack, slow corner, repaired (ps)   | +232                    |
 | Total negative setup slack (ps)                 | 0                       |
-| Worst hold slack, fast corner (ps)              | -1.68                   |
+| Worst hold slack, fast corner, repaired (ps)    | -1.68                   |
+| Worst hold slack after the hold repair (ps)     | +0.26 (169 buffers)     |
 | Latches                                         | 0                       |
-| Synthesis run time (min)                        | 77                      |
+| Synthesis run time (min)                        | 46, with two flow threads beside two layout runs |
 
 The worst setup path runs from the APB address to the read data, and the worst
-between flops from the writeback-record count through the coalescer's ready to
-the request queue's count. The coalescer loop has +1,287 ps and the T2
-decision +878 ps. The hold figure is that of the ideal clock, on waiter-record
-write-data pins that the T2 access register drives directly. That run came
-before `make synth` gained the flow's hold repair, and the L1 has not been
-synthesized since.
+between flops from the writeback-record valid bits through the coalescer's
+ready to the request queue's count. The hold figures are those of the ideal
+clock. Before the hold repair the worst paths end on waiter-record write-data
+pins that the T2 access register drives directly, and the repair buffers 169
+of them.
 
 `.ci/run` was run on a clean clone of commit `e60909b` with an empty home
 directory, on a machine that was also running two or three layout flows and
@@ -469,9 +471,6 @@ been run since.
 - The L1 pipeline protocol model has no progress hold. The hold is checked by
   the tag unit's assertions, the lookup unit test and the top-level progress
   tests only.
-- The L1's full-size synthesis predates the progress-hold change and the hold
-  repair of `make synth`, and leaves -1.68 ps of hold slack with the ideal
-  clock on waiter-record write-data pins.
 - The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
   and their synthesis passes, but none has been placed and routed. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
