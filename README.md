@@ -403,7 +403,7 @@ after).
 | Worst hold slack, fast corner, repaired (ps)    | -1.68                   |
 | Worst hold slack after the hold repair (ps)     | +0.26 (169 buffers)     |
 | Latches                                         | 0                       |
-| Synthesis run time (min)                        | 46, with two flow threads beside two layout runs |
+| Synthesis and timing run time (min)             | 74, with two flow threads beside two layout runs |
 
 The worst setup path runs from the APB address to the read data, and the worst
 between flops from the writeback-record valid bits through the coalescer's
