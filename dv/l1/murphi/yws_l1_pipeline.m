@@ -8,6 +8,8 @@
 
 const
   WARPS      : 2;
+  HOLD_LIMIT : 2;       -- cycles of one hold
+  WAIT_BOUND : (WARPS - 1) * (HOLD_LIMIT + 2);
   LINES      : 3;       -- lines of the one set
   WAYS       : 2;
   SECTORS    : 2;
@@ -42,6 +44,11 @@ type
   entry_state_t : enum { ENTRY_FREE, ENTRY_OPEN, ENTRY_CLOSED };
   request_t     : enum { REQUEST_READ, REQUEST_WRITE };
   stage_kind_t  : enum { STAGE_EMPTY, STAGE_ACCESS, STAGE_REPLAY, STAGE_FILL };
+  reject_t      : enum { REJECT_NONE, REJECT_ENTRY, REJECT_WAITER, REJECT_WAY,
+                         REJECT_CLOSED, REJECT_COMPLETE, REJECT_HELD, REJECT_BYPASS };
+  hold_count_t  : 0 .. HOLD_LIMIT - 1;
+  wait_count_t  : 0 .. WAIT_BOUND;
+  turns_t       : 0 .. WARPS;
 
   way_rec_t : record
     tag         : line_t;
@@ -82,6 +89,15 @@ type
     writes      : mask_t;           -- D1 sectors written
     data        : data_t;           -- D1 write data
     seen        : boolean;          -- checker only
+    decided     : boolean;          -- T2 result of an access
+    cause       : reject_t;
+  end;
+
+  retry_rec_t : record
+    valid       : boolean;
+    op          : op_t;
+    line        : line_t;
+    sectors     : mask_t;
   end;
 
   request_rec_t : record
@@ -126,11 +142,23 @@ var
   memory        : array [line_t] of data_t;
   reads         : array [read_t] of read_rec_t;
 
+  -- progress hold
+  waiting       : array [warp_t] of boolean;
+  hold_active   : boolean;
+  holder        : warp_t;           -- last holder between holds
+  hold_count    : hold_count_t;     -- cycles held so far
+  hold_slack    : 0 .. 2;           -- cycles left without a hold
+
+  -- requester
+  retry         : array [warp_t] of retry_rec_t;
+
   -- checker
   accesses_left : 0 .. ACCESSES;
   stores_sent   : 0 .. 1;           -- the run has one store
   store         : store_rec_t;
   owed          : array [warp_t] of owed_t;
+  wait_cycles   : array [warp_t] of wait_count_t;
+  turns_passed  : array [warp_t] of turns_t;
 
 -- ----------------------------------------------------------------------------
 -- Masks
@@ -290,6 +318,81 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
+-- Progress hold
+-- ----------------------------------------------------------------------------
+
+function free_entries() : 0 .. ENTRIES;
+var n : 0 .. ENTRIES;
+begin
+  n := 0;
+  for e : entry_t do
+    if entries[e].state = ENTRY_FREE then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function free_records() : 0 .. RECORDS;
+var n : 0 .. RECORDS;
+begin
+  n := 0;
+  for r : record_t do
+    if !waiters[r].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function open_ways() : 0 .. WAYS;
+var n : 0 .. WAYS;
+begin
+  n := 0;
+  for x : way_t do
+    if !ways[x].reserved then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function any_waiting() : boolean;
+begin
+  return exists w : warp_t do waiting[w] end;
+end;
+
+function resource_reject(cause : reject_t) : boolean;
+begin
+  return cause = REJECT_ENTRY | cause = REJECT_WAITER | cause = REJECT_WAY;
+end;
+
+-- Another warp may not take the last free entry, waiter or way of the set
+-- while a hold lasts. The model has one set, which is always the holder's.
+function held_from(w : warp_t; needs_entry : boolean; needs_way : boolean) : boolean;
+begin
+  if !hold_active | holder = w then return false; end;
+  return (needs_entry & free_entries() < 2) | free_records() < 2
+         | (needs_way & open_ways() < 2);
+end;
+
+-- The allocation causes in the order the specification checks them
+function allocation_cause(w : warp_t; l : line_t) : reject_t;
+begin
+  if held_from(w, true, true) then return REJECT_HELD; end;
+  if !way_free(l) then return REJECT_WAY; end;
+  if !free_entry() then return REJECT_ENTRY; end;
+  if !free_record() then return REJECT_WAITER; end;
+  return REJECT_NONE;
+end;
+
+-- With two warps, the first waiting warp after the last holder is the other
+-- warp if it waits, else the last holder. That order needs no warp numbers,
+-- so the warps stay a scalarset.
+function next_holder() : warp_t;
+begin
+  for w : warp_t do
+    if w != holder & waiting[w] then return w; end;
+  end;
+  assert waiting[holder] "no waiting warp for the hold";
+  return holder;
+end;
+
+-- ----------------------------------------------------------------------------
 -- Checker view
 -- ----------------------------------------------------------------------------
 
@@ -434,10 +537,14 @@ var x       : way_t;
 var e       : entry_t;
 var missing : mask_t;
 var fetch   : mask_t;
-var reject  : boolean;
+var cause   : reject_t;
+var entries_before : 0 .. ENTRIES;
+var records_before : 0 .. RECORDS;
+var ways_before    : 0 .. WAYS;
 begin
   undefine out;
-  out.kind := STAGE_EMPTY;
+  out.kind    := STAGE_EMPTY;
+  out.decided := false;
 
   switch s.kind
   case STAGE_EMPTY:
@@ -487,7 +594,10 @@ begin
   case STAGE_ACCESS:
     l      := s.line;
     w      := s.warp;
-    reject := false;
+    cause  := REJECT_NONE;
+    entries_before := free_entries();
+    records_before := free_records();
+    ways_before    := open_ways();
     out.kind   := STAGE_ACCESS;
     out.warp   := w;
     out.line   := l;
@@ -519,8 +629,12 @@ begin
       enqueue(REQUEST_WRITE, l, 0, s.sectors);
 
     case OP_LD_BYPASS:
-      reject := has_entry(l) | !free_entry() | !free_record() | !way_free(l);
-      if !reject then
+      if has_entry(l) then
+        cause := REJECT_BYPASS;
+      else
+        cause := allocation_cause(w, l);
+      end;
+      if cause = REJECT_NONE then
         x := choose_way(l);
         e := lowest_free_entry();
         take_way(l, x);
@@ -539,13 +653,17 @@ begin
         e := entry_of(l);
         x := entries[e].way;
         if entries[e].state = ENTRY_CLOSED then
-          reject := true;
+          cause := REJECT_CLOSED;
         elsif is_subset(s.sectors, ways[x].valid) then
           out.way   := x;
           out.reads := s.sectors;
           plru := other_way(x);
-        elsif all_arrived(e) | !free_record() then
-          reject := true;
+        elsif all_arrived(e) then
+          cause := REJECT_COMPLETE;
+        elsif held_from(w, false, false) then
+          cause := REJECT_HELD;
+        elsif !free_record() then
+          cause := REJECT_WAITER;
         else
           -- merge: lanes on valid sectors now, the rest wait on the entry
           out.way := x;
@@ -566,8 +684,8 @@ begin
         out.way   := x;
         out.reads := s.sectors;
         plru := other_way(x);
-      elsif !free_entry() | !free_record() | !way_free(l) then
-        reject := true;
+      elsif allocation_cause(w, l) != REJECT_NONE then
+        cause := allocation_cause(w, l);
       else
         -- allocate: a present tag keeps its way and its valid sectors
         x := choose_way(l);
@@ -586,15 +704,29 @@ begin
       end;
     end;
 
-    if !reject & s.op != OP_ST then
+    if cause = REJECT_NONE & s.op != OP_ST then
       assert owed[w] + popcount(s.sectors) <= OWED_MAX "owed lanes overflow";
       owed[w] := owed[w] + popcount(s.sectors);
     end;
+
+    -- the last free entry, waiter and way stay with the holder
+    if hold_active & holder != w then
+      assert free_entries() >= entries_before | free_entries() >= 1
+        "another warp took the held entry";
+      assert free_records() >= records_before | free_records() >= 1
+        "another warp took the held waiter";
+      assert open_ways() >= ways_before | open_ways() >= 1
+        "another warp took the held way";
+    end;
+
     if is_empty(out.reads) & is_empty(out.writes) then
       -- nothing left for the banks
       undefine out;
       out.kind := STAGE_EMPTY;
+      out.warp := w;
     end;
+    out.decided := true;
+    out.cause   := cause;
   end;
 
   return out;
@@ -663,11 +795,74 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
+-- Hold update at T2
+-- ----------------------------------------------------------------------------
+
+-- A hold may start up to two cycles after the first warp starts waiting or
+-- after the previous hold ends. The slack counts the cycles that may still
+-- pass without a hold. An expired hold ends HOLD_LIMIT cycles after its start,
+-- which is one cycle after its last, so it leaves one more cycle of slack than
+-- a hold ended by the holder's decision.
+procedure advance_hold(d : stage_rec_t);
+var was_waiting : boolean;
+var used        : boolean;
+begin
+  was_waiting := any_waiting();
+
+  -- wait counts, from the flags at the start of the cycle
+  for w : warp_t do
+    if !waiting[w] then
+      wait_cycles[w] := 0;
+    elsif !(hold_active & holder = w) & !isundefined(wait_cycles[w]) then
+      if wait_cycles[w] < WAIT_BOUND then wait_cycles[w] := wait_cycles[w] + 1; end;
+    end;
+  end;
+
+  -- the decided warp starts, keeps or stops waiting
+  used := false;
+  if d.decided then
+    waiting[d.warp] := resource_reject(d.cause) | d.cause = REJECT_HELD;
+    if !waiting[d.warp] then
+      wait_cycles[d.warp]  := 0;
+      turns_passed[d.warp] := 0;
+    end;
+    used := hold_active & d.warp = holder & !resource_reject(d.cause);
+  end;
+
+  -- end by use or by expiry
+  if hold_active then
+    if used then
+      hold_active := false;
+      hold_slack  := 1;
+    elsif hold_count = HOLD_LIMIT - 1 then
+      hold_active := false;
+      hold_slack  := 2;
+    else
+      hold_count := hold_count + 1;
+    end;
+  elsif was_waiting then
+    assert hold_slack > 0 "cycle past the hold's start";
+    hold_slack := hold_slack - 1;
+  else
+    hold_slack := 1;
+  end;
+
+  if !hold_active then undefine hold_count; end;
+  if hold_active | !any_waiting() then undefine hold_slack; end;
+end;
+
+function hold_on_time() : boolean;
+begin
+  return hold_active | !any_waiting() | hold_slack > 0;
+end;
+
+-- ----------------------------------------------------------------------------
 -- One clock cycle
 -- ----------------------------------------------------------------------------
 
 procedure cycle(c : stage_rec_t);
 var next_c  : stage_rec_t;
+var d       : stage_rec_t;
 var e       : entry_t;
 var r       : record_t;
 var found   : boolean;
@@ -695,7 +890,16 @@ begin
   end;
 
   -- T2 and the D1 of the same access
-  bank_access(decide(t2));
+  d := decide(t2);
+  if d.decided & d.cause != REJECT_NONE then
+    -- rejected lanes go again before the warp's next access
+    retry[d.warp].valid   := true;
+    retry[d.warp].op      := t2.op;
+    retry[d.warp].line    := t2.line;
+    retry[d.warp].sectors := t2.sectors;
+  end;
+  advance_hold(d);
+  bank_access(d);
 
   t2 := t1;
   t1 := next_c;
@@ -706,7 +910,9 @@ ruleset w : warp_t; h : shape_t; l : line_t do
   rule "cycle with a new access"
     accesses_left > 0
     & new_access_allowed()
+    & hold_on_time()
     & !warp_busy(w)
+    & !retry[w].valid
     & (shape_op(h) = OP_ST -> stores_sent = 0)
   ==>
   var c : stage_rec_t;
@@ -723,8 +929,33 @@ ruleset w : warp_t; h : shape_t; l : line_t do
   end;
 end;
 
+ruleset w : warp_t do
+  rule "cycle with a retry"
+    retry[w].valid
+    & accesses_left > 0
+    & new_access_allowed()
+    & hold_on_time()
+    & !warp_busy(w)
+  ==>
+  var c : stage_rec_t;
+  begin
+    undefine c;
+    c.kind    := STAGE_ACCESS;
+    c.warp    := w;
+    c.op      := retry[w].op;
+    c.line    := retry[w].line;
+    c.sectors := retry[w].sectors;
+    undefine retry[w];
+    retry[w].valid := false;
+    accesses_left := accesses_left - 1;
+    cycle(c);
+  end;
+end;
+
+-- Cycles pass while a warp waits, so a hold can start and expire.
 rule "cycle"
-  t1.kind != STAGE_EMPTY | t2.kind != STAGE_EMPTY | any_replay()
+  (t1.kind != STAGE_EMPTY | t2.kind != STAGE_EMPTY | any_replay() | any_waiting())
+  & hold_on_time()
 ==>
 var c : stage_rec_t;
 begin
@@ -737,7 +968,7 @@ end;
 -- cycle that C takes it, which covers every buffering delay.
 ruleset k : read_t do
   rule "cycle with a fill"
-    reads[k].valid
+    reads[k].valid & hold_on_time()
   ==>
   var c : stage_rec_t;
   begin
@@ -749,6 +980,31 @@ ruleset k : read_t do
     undefine reads[k];
     reads[k].valid := false;
     cycle(c);
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Hold start, between cycles
+-- ----------------------------------------------------------------------------
+
+-- The search starts at warp 0 after reset. Either warp may be warp 0, so the
+-- first hold goes to any waiting warp.
+ruleset h : warp_t do
+  rule "hold starts"
+    !hold_active & waiting[h] & (isundefined(holder) | h = next_holder())
+  ==>
+  begin
+    for w : warp_t do
+      if waiting[w] & w != h & turns_passed[w] < WARPS then
+        turns_passed[w] := turns_passed[w] + 1;
+      end;
+    end;
+    turns_passed[h] := 0;
+    undefine wait_cycles[h];
+    hold_active := true;
+    holder      := h;
+    hold_count  := 0;
+    undefine hold_slack;
   end;
 end;
 
@@ -838,12 +1094,24 @@ begin
     reads[k].valid := false;
   end;
 
+  for w : warp_t do
+    waiting[w] := false;
+    undefine retry[w];
+    retry[w].valid := false;
+  end;
+  hold_active := false;
+  undefine holder;
+  undefine hold_count;
+  undefine hold_slack;
+
   accesses_left := ACCESSES;
   stores_sent := 0;
   undefine store;
   store.done := false;
   for w : warp_t do
-    owed[w] := 0;
+    owed[w]         := 0;
+    wait_cycles[w]  := 0;
+    turns_passed[w] := 0;
   end;
 end;
 
@@ -852,7 +1120,8 @@ begin
   reset_all();
 end;
 
--- A drained run starts again, so its last state is no deadlock.
+-- A drained run starts again, so its last state is no deadlock. Rejected
+-- lanes that the run has no access left to send again are dropped.
 rule "restart"
   accesses_left = 0 & t1.kind = STAGE_EMPTY & t2.kind = STAGE_EMPTY
   & fifo_count = 0 & !(exists k : read_t do reads[k].valid end)
@@ -910,4 +1179,17 @@ invariant "waiter record on a live list"
 invariant "accepted lanes owed match waiter records"
   forall w : warp_t do
     owed[w] = waiting_lanes(w)
+  end;
+
+invariant "hold kept by a warp that does not wait"
+  hold_active -> waiting[holder];
+
+invariant "waiting warp passed over twice"
+  forall w : warp_t do
+    turns_passed[w] <= WARPS - 1
+  end;
+
+invariant "waiting warp without the hold past the bound"
+  forall w : warp_t do
+    isundefined(wait_cycles[w]) | wait_cycles[w] < WAIT_BOUND
   end;
