@@ -710,6 +710,11 @@ begin
     end;
 
     -- the last free entry, waiter and way stay with the holder
+    if hold_active & holder = w then
+      assert !((resource_reject(cause) | cause = REJECT_HELD)
+               & free_entries() >= 1 & free_records() >= 1 & open_ways() >= 1)
+        "holder rejected with its resources free";
+    end;
     if hold_active & holder != w then
       assert free_entries() >= entries_before | free_entries() >= 1
         "another warp took the held entry";
