@@ -168,10 +168,11 @@ Pipeline timing                    Covered by the pipeline model
 
 The model holds one set with two ways (tag, sector valid bits, reserved bit,
 row data) and its pseudo-LRU bit, two PRT entries with their waiter lists, two
-waiter records, the T1 and T2 registers, the memory request FIFO, and the
-memory. One rule step is one clock cycle. In each cycle, C takes a fill offered
-by memory, else the next replay, else a new access or none, and the access at
-T2 is decided and performs its D1 bank reads and writes.
+waiter records, the T1 and T2 registers, the memory request FIFO, the progress
+hold with the waiting bit of each warp, and the memory. One rule step is one
+clock cycle. In each cycle, C takes a fill offered by memory, else the next
+replay, else a new access or none, and the access at T2 is decided and performs
+its D1 bank reads and writes.
 
 The D1 work is applied in the cycle of T2. The array is read and written only
 at D1, in T2 order, and no T2 decision reads the array, so this folding loses
@@ -193,21 +194,65 @@ Shape Access                       Purpose
 ===== ============================ ===============================================
 
 A warp sends its next access only after its previous one has left T2, as the
-issue engine waits for the accept. A new access waits at C while a replay is
-pending, because C takes the replay first, and while the memory request FIFO
-has no room for it. The FIFO is the only stall of the plan that the model
-contains.
+issue engine waits for the accept. A warp whose access was rejected sends the
+same access again before any other, as the issue engine resends rejected
+lanes. A new or resent access waits at C while a replay is pending, because C
+takes the replay first, and while the memory request FIFO has no room for it.
+The FIFO is the only stall of the plan that the model contains.
+
+Every decision names its reject cause, in the order of the Yucay-WS L1
+Interface Specification (section 4.2), and the hold follows section 6.2 of that
+document. The hold rules of the model are listed below.
+
+=================== ==============================================================
+Rule                Model
+=================== ==============================================================
+Waiting             A warp starts waiting at the T2 decision of an access rejected
+                    with ``REJECT_ENTRY``, ``REJECT_WAITER``, ``REJECT_WAY`` or
+                    ``REJECT_HELD``, and stops at the decision of an access with
+                    none of these causes.
+Start               Between cycles, while no hold is active and a warp waits. The
+                    hold goes to the other warp if it waits, else to the last
+                    holder. The first hold after reset may go to either waiting
+                    warp, because either of them can be warp 0.
+Start time          Any cycle up to two cycles after the first warp starts waiting
+                    or after the previous hold ends. A cycle that would pass this
+                    limit cannot be taken until the hold starts.
+Kept resources      An access of the other warp that would take the last free
+                    entry, waiter or unreserved way is rejected with
+                    ``REJECT_HELD``, ahead of the other resource causes. The
+                    holder's accesses are decided normally.
+End                 At the decision of a holder's access with no resource reject,
+                    or ``HOLD_LIMIT`` cycles after the start. After an expiry the
+                    holder keeps waiting.
+=================== ==============================================================
+
+A hold that expires ends ``HOLD_LIMIT`` cycles after its start, which is the
+first cycle without it. A hold ended by use ends in the cycle of the holder's
+decision, and a warp starts waiting in the cycle of its reject. Counted from
+these points, two cycles without a hold may follow an expiry, and one may
+follow a use or a first reject. While a warp waits, a cycle may pass with
+nothing at C, T1 or T2, so a hold can run out while no access is sent.
+
+With two warps the next holder is the other warp when it waits, which needs no
+warp numbers, so the warps remain a scalarset. At most one hold is active by
+construction, since the model has a single holder register.
 
 3.2 Size
 --------
 
-The size of the model is listed below. A run has four accesses, then starts
-again once it has drained.
+The size of the model is listed below. A run has four accesses, resent ones
+included, then starts again once it has drained. Rejected accesses that the
+run has no access left to send again are dropped at the restart.
 
 =============================== ======= =========================================
 Item                            Value   Reason
 =============================== ======= =========================================
-Warps                           2       Two accesses back to back at T1 and T2
+Warps                           2       Two accesses back to back at T1 and T2,
+                                        two warps waiting for the hold
+Hold limit (``HOLD_LIMIT``)     2       Holds that end by use and by expiry
+Wait bound                      4       ``(WARPS - 1) x (HOLD_LIMIT + 2)``
+                                        cycles, the specification's bound
 Lines                           3       Both ways reserved with a third line
                                         missing
 Ways, entries, waiter records   2       As the plan's smallest colliding table
@@ -220,7 +265,11 @@ Stores per run                  1       One new value per run
 
 A run of six accesses with a three-deep FIFO was cut off at 290 s, with 5.66
 million states explored by one of its two threads, so the run was cut to four
-accesses and the FIFO to two entries.
+accesses and the FIFO to two entries. With the hold added, resends that did
+not count against the run gave more than 9 million states. A hold limit of 3
+gave 5,570,814 states in 163 s, against 4,724,083 states in 127 s for a limit
+of 2, both with the wait bound raised by two cycles, so the limit was set to 2
+to keep the run well inside the 300 s cut-off.
 
 3.3 Properties
 --------------
@@ -268,10 +317,79 @@ The checks are listed below by the name the checker reports.
    * - lane written back twice, accepted lanes owed match waiter records
      - assertion, invariant
      - Every accepted load lane is returned exactly once
+   * - another warp took the held entry, another warp took the held waiter,
+       another warp took the held way
+     - assertion
+     - While a hold lasts, only the holder takes the last free entry, waiter
+       or unreserved way
+   * - holder rejected with its resources free
+     - assertion
+     - The holder can take what the hold keeps for it
+   * - hold kept by a warp that does not wait
+     - invariant
+     - A hold ends at the decision that stops its holder waiting
+   * - cycle past the hold's start
+     - assertion
+     - No cycle passes the latest start of a hold
+   * - waiting warp passed over twice
+     - invariant
+     - Before a waiting warp holds, the other warp holds at most once
+   * - waiting warp without the hold past the bound
+     - invariant
+     - A waiting warp holds within the wait bound of its first reject. Known
+       failure (section 3.5)
 
-Deadlock is checked by stuttering detection. Apart from the restart of a
-drained run, every path is finite, so a state that cannot drain is reported as
-a deadlock. This is why the model needs no liveness property.
+The hold count is a range of ``0`` to ``HOLD_LIMIT - 1``, so a hold that
+outlived its limit would stop the checker with a range error.
+
+Deadlock is checked by stuttering detection. Resends and cycles that pass
+while a warp waits make paths infinite, so a state from which a waiting warp
+can never be served is not reported as a deadlock. A Rumur liveness property
+that every rejected access is accepted was tried on a version with resends
+outside the run's count. Its search ended at 9.23 million states in 234 s, but
+the liveness pass then proved about 2,000 states per second with 8.8 million
+left, so the property was removed. The wait bound shows that the hold reaches
+every waiting warp. It does not show that the holder's access is then
+accepted, which depends on memory latency (section 3.4).
+
+To show that the hold checks can fail, the model with the wait bound raised by
+two cycles was run with one rule changed. The runs are listed below. The
+states at the first error vary from run to run, because two threads search
+in parallel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 42 14
+
+   * - Change
+     - First error
+     - States
+   * - An allocation of the other warp ignores the hold
+     - another warp took the held entry
+     - 83,263
+   * - A merge of the other warp ignores the hold
+     - another warp took the held waiter
+     - 481,413
+   * - An expired hold starts again for its holder
+     - waiting warp without the hold past the bound
+     - 40,802
+   * - A hold is not ended by its holder's accepted access
+     - hold kept by a warp that does not wait
+     - 849,610
+   * - The hold goes to the last holder while it waits
+     - waiting warp passed over twice
+     - 718,413
+   * - The holder's own accesses are checked against the hold
+     - holder rejected with its resources free
+     - 106,425
+   * - A first reject allows two cycles without a hold
+     - waiting warp without the hold past the bound
+     - 1,669,868
+
+Before the check on the holder's rejects was added, the change in which the
+holder's own accesses are checked against the hold found nothing and reached
+the same 4,724,083 states as the unchanged model, because no other check
+depends on the holder being accepted.
 
 3.4 Left out
 ------------
@@ -289,11 +407,64 @@ A fill paired with an access       Every fill goes alone (decision 8)
 Partial forwarding                 T2 always sees the previous T2 write. No run
                                    without forwarding was made
 Shared memory, errors, reset       Outside the tag and PRT protocol
-Progress hold                      The model has no hold and no
-                                   ``REJECT_HELD``, and the tag unit checker
-                                   covers the hold instead
+Recorded set of the holder         One set, which is always the holder's
+Turn order of three or more warps  With two warps the next holder is always the
+                                   other waiting warp
+Time a holder needs (``B``)        Memory latency and resends are not timed, so
+                                   the acceptance bounds of the Interface
+                                   Specification section 6.3 are not checked
+Liveness of rejected accesses      Too slow at this size (section 3.3)
+Hit lanes of a rejected LD         Decision 1 rejects them with the access,
+                                   while the Interface Specification section
+                                   4.2 serves them, so a resend carries every
+                                   lane
 Runs longer than four accesses     Cut for run time
 ================================== ==============================================
+
+3.5 Wait bound
+--------------
+
+The model breaks the wait bound of the Interface Specification (section 6.3)
+within its first 1.3 million states in every run made. One trace is listed
+below, with W0 and W1 the warps and X one line. Memory executes X's read after cycle 3 and holds its
+fill throughout.
+
+===== ==========================================================================
+Cycle Event
+===== ==========================================================================
+1     W1 sends LD of X sector 0.
+2     W0 sends LD of X sector 0.
+3     W1's LD allocates an entry and the first waiter record.
+4     W1 sends LD of X again. W0's LD merges and takes the second record.
+5     W0 sends LD of X again. The run's four accesses are spent.
+6     W1's LD is rejected (``REJECT_WAITER``), and W1 starts waiting.
+7     W0's LD is rejected (``REJECT_WAITER``), and W0 starts waiting. No hold
+      is active yet.
+8, 9  W0 holds, as the first hold after reset, and the hold expires.
+10    No hold, as allowed after an expiry. W1 has gone four cycles without the
+      hold since its reject, and the invariant fails.
+===== ==========================================================================
+
+By the rules of section 6.2 the hold can start two cycles after W1's reject,
+and at that point W0 also waits and comes first in the turn order. W0's hold
+lasts ``HOLD_LIMIT`` cycles and W1's can start two cycles after it ends, so W1
+holds up to ``(WARPS - 1) x (HOLD_LIMIT + 2) + 2`` cycles after its first
+reject (6 in the model, against the bound of 4). The derivation of the bound
+counts ``HOLD_LIMIT + 2`` cycles for each earlier holder and leaves out the
+start delay of the first hold. The model is taken to be right and the bound to
+be short by two cycles, 48,224 cycles at 48 warps instead of 48,222. A copy
+with the bound raised by one cycle fails, and a copy with it raised by two
+cycles passes.
+
+The bound holds as stated under two tighter rules, checked on a copy. A warp
+that starts waiting in the cycle before a hold starts cannot take that hold,
+which is how the tag unit checker picks the expected holder, and at most one
+cycle without a hold follows an expiry. With both rules the copy passes at the
+specification's bound with 3,920,794 states in 79 s, and with either rule
+alone it fails.
+
+The invariant keeps the specification's bound, so the checker stops at this
+error and ``make model`` reports the pipeline model as failed.
 
 4. Decisions
 ============
@@ -362,8 +533,16 @@ with other jobs, with two checker threads. The results are listed below.
 Model               States       Rules fired  Run time  Result
 =================== ============ ============ ========= ==========================
 Message             95,451       343,813      9 s       No error, liveness proved
-Pipeline            707,261      1,803,176    31 s      No error, no deadlock
+Pipeline            812,784      1,202,470    15 s      Wait bound broken (section
+                                                        3.5)
+Pipeline copy       4,724,083    10,101,100   94 s      No error, no deadlock,
+                                                        wait bound raised by two
+                                                        cycles
 =================== ============ ============ ========= ==========================
+
+The copy was run with the runner's options, and its checker used at most
+287 MB. The pipeline runs with one rule changed listed
+below were made before the hold was added.
 
 To show that the checks can fail, each model was also run with one rule
 changed. The runs are listed below. Every run that found an error stopped in
