@@ -118,8 +118,8 @@ the test or run that covers it. Test names are top-level tests of
      - High
      - Every waiting warp is recorded, and the hold passes to the first
        waiting warp after the last holder in warp order. Every waiting warp
-       holds within ``(NUM_WARPS - 1) x (HOLD_LIMIT + 2)`` cycles of its first
-       reject.
+       holds within ``(NUM_WARPS - 1) x (HOLD_LIMIT + 2) + 2`` cycles of its
+       first reject (see L1-PM-3).
      - ``progress_flood``, ``progress_rotation``, tag unit checker (turn
        order, start within two cycles, wait bound), unit test ``lookup``
    * - L1-DR-9
@@ -190,3 +190,17 @@ fail, and each of them is a directed test of its own.
        ``FILL_WAIT_LIMIT`` cycles it takes a cycle alone.
      - Coalescer checker (fill wait bound, urgent fill alone), data array
        checker (one use per bank and cycle), ``perf_miss_stream``
+   * - L1-PM-3
+     - W1 and W0 take both waiter records of line X, whose fill is held, and
+       are rejected in cycles 6 and 7. The first hold starts in cycle 8 and
+       goes to W0, first in turn, and expires after cycle 9. With no hold in
+       cycle 10, W1 has waited four cycles, the bound for two warps and a
+       hold limit of 2.
+     - Low
+     - The wait bound counted ``HOLD_LIMIT + 2`` cycles per earlier holder and
+       left out the first hold's start, up to two cycles after the reject.
+       The specification's bound is now ``(NUM_WARPS - 1) x (HOLD_LIMIT + 2)
+       + 2`` cycles. The acceptance bound of ``NUM_WARPS x (HOLD_LIMIT + 2)``
+       cycles already allowed for it.
+     - Pipeline model (wait bound invariant), tag unit checker
+       (``a_wait_bound``)

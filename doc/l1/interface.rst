@@ -656,8 +656,10 @@ waiting warp.
 The turn order bounds the wait for a hold whatever the traffic. Before a
 waiting warp holds, every other warp holds at most once, for at most
 ``HOLD_LIMIT`` cycles, and each hold starts at most two cycles after the one
-before it. The hold therefore reaches every waiting warp within
-``(NUM_WARPS - 1) x (HOLD_LIMIT + 2)`` cycles of its first reject.
+before it. The first of them can also start two cycles after the warp's first
+reject. The hold therefore reaches every waiting warp within
+``(NUM_WARPS - 1) x (HOLD_LIMIT + 2) + 2`` cycles of its first reject, 48,224
+cycles at 48 warps.
 
 The time a holder needs is bounded when the memory request port is always
 ready, the fill of every read is ready to be offered at most ``L`` cycles

@@ -251,7 +251,7 @@ Item                            Value   Reason
 Warps                           2       Two accesses back to back at T1 and T2,
                                         two warps waiting for the hold
 Hold limit (``HOLD_LIMIT``)     2       Holds that end by use and by expiry
-Wait bound                      4       ``(WARPS - 1) x (HOLD_LIMIT + 2)``
+Wait bound                      6       ``(WARPS - 1) x (HOLD_LIMIT + 2) + 2``
                                         cycles, the specification's bound
 Lines                           3       Both ways reserved with a third line
                                         missing
@@ -336,8 +336,8 @@ The checks are listed below by the name the checker reports.
      - Before a waiting warp holds, the other warp holds at most once
    * - waiting warp without the hold past the bound
      - invariant
-     - A waiting warp holds within the wait bound of its first reject. Known
-       failure (section 3.5)
+     - A waiting warp holds within the wait bound of its first reject
+       (section 3.5)
 
 The hold count is a range of ``0`` to ``HOLD_LIMIT - 1``, so a hold that
 outlived its limit would stop the checker with a range error.
@@ -352,8 +352,8 @@ left, so the property was removed. The wait bound shows that the hold reaches
 every waiting warp. It does not show that the holder's access is then
 accepted, which depends on memory latency (section 3.4).
 
-To show that the hold checks can fail, the model with the wait bound raised by
-two cycles was run with one rule changed. The runs are listed below. The
+To show that the hold checks can fail, the model was run with one rule
+changed. The runs are listed below. The
 states at the first error vary from run to run, because two threads search
 in parallel.
 
@@ -424,9 +424,9 @@ Runs longer than four accesses     Cut for run time
 3.5 Wait bound
 --------------
 
-The model breaks the wait bound of the Interface Specification (section 6.3)
-within its first 1.3 million states in every run made. One trace is listed
-below, with W0 and W1 the warps and X one line. Memory executes X's read after cycle 3 and holds its
+With the wait bound as the Interface Specification (section 6.3) first gave
+it, the model failed within its first 1.3 million states in every run made.
+One trace is listed below, with W0 and W1 the warps and X one line. Memory executes X's read after cycle 3 and holds its
 fill throughout.
 
 ===== ==========================================================================
@@ -449,22 +449,17 @@ By the rules of section 6.2 the hold can start two cycles after W1's reject,
 and at that point W0 also waits and comes first in the turn order. W0's hold
 lasts ``HOLD_LIMIT`` cycles and W1's can start two cycles after it ends, so W1
 holds up to ``(WARPS - 1) x (HOLD_LIMIT + 2) + 2`` cycles after its first
-reject (6 in the model, against the bound of 4). The derivation of the bound
-counts ``HOLD_LIMIT + 2`` cycles for each earlier holder and leaves out the
-start delay of the first hold. The model is taken to be right and the bound to
-be short by two cycles, 48,224 cycles at 48 warps instead of 48,222. A copy
-with the bound raised by one cycle fails, and a copy with it raised by two
-cycles passes.
+reject, 6 in the model. The bound as first written counted ``HOLD_LIMIT + 2``
+cycles for each earlier holder and left out the start delay of the first hold.
+The Interface Specification now gives the bound with the two cycles added
+(48,224 cycles at 48 warps), and the model and the tag unit checker use it. A
+copy of the model with one cycle fewer fails, and the model passes.
 
-The bound holds as stated under two tighter rules, checked on a copy. A warp
-that starts waiting in the cycle before a hold starts cannot take that hold,
-which is how the tag unit checker picks the expected holder, and at most one
-cycle without a hold follows an expiry. With both rules the copy passes at the
-specification's bound with 3,920,794 states in 79 s, and with either rule
-alone it fails.
-
-The invariant keeps the specification's bound, so the checker stops at this
-error and ``make model`` reports the pipeline model as failed.
+The bound as first written holds under two tighter rules, checked on a copy. A
+warp that starts waiting in the cycle before a hold starts cannot take that
+hold, and at most one cycle without a hold follows an expiry. With both rules
+the copy passes at that bound with 3,920,794 states in 79 s, and with either
+rule alone it fails.
 
 4. Decisions
 ============
@@ -533,16 +528,12 @@ with other jobs, with two checker threads. The results are listed below.
 Model               States       Rules fired  Run time  Result
 =================== ============ ============ ========= ==========================
 Message             95,451       343,813      9 s       No error, liveness proved
-Pipeline            812,784      1,202,470    15 s      Wait bound broken (section
-                                                        3.5)
-Pipeline copy       4,724,083    10,101,100   94 s      No error, no deadlock,
-                                                        wait bound raised by two
-                                                        cycles
+Pipeline            4,724,083    10,101,100   110 s     No error, no deadlock
 =================== ============ ============ ========= ==========================
 
-The copy was run with the runner's options, and its checker used at most
-287 MB. The pipeline runs with one rule changed listed
-below were made before the hold was added.
+A copy of the pipeline model run with the same options used at most 287 MB.
+The pipeline runs with one rule changed listed below were made before the
+hold was added, and the hold's own are listed in section 3.
 
 To show that the checks can fail, each model was also run with one rule
 changed. The runs are listed below. Every run that found an error stopped in

@@ -9,7 +9,7 @@
 const
   WARPS      : 2;
   HOLD_LIMIT : 2;       -- cycles of one hold
-  WAIT_BOUND : (WARPS - 1) * (HOLD_LIMIT + 2);
+  WAIT_BOUND : (WARPS - 1) * (HOLD_LIMIT + 2) + 2;
   LINES      : 3;       -- lines of the one set
   WAYS       : 2;
   SECTORS    : 2;

@@ -60,7 +60,7 @@ module yws_l1_tag_chk
 );
 
   // Cycles a waiting warp may go without the hold
-  localparam int WAIT_BOUND = (NUM_WARPS - 1) * (HOLD_LIMIT + 2);
+  localparam int WAIT_BOUND = (NUM_WARPS - 1) * (HOLD_LIMIT + 2) + 2;
   localparam int WAIT_COUNT_W = $clog2(WAIT_BOUND + 1) + 1;
 
   // ==========================================================================
