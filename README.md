@@ -468,9 +468,14 @@ been run since.
   `k` times that for `k` lines. The longest waits measured were 1,710 cycles
   for 19 lines (`progress_flood`) and 1,018 cycles for one line
   (`progress_rotation`).
-- The L1 pipeline protocol model has no progress hold. The hold is checked by
-  the tag unit's assertions, the lookup unit test and the top-level progress
-  tests only.
+- The L1 pipeline protocol model has the progress hold at two warps and a
+  hold limit of 2 cycles, in one set. It checks the hold's safety rules and the
+  wait bound of the specification, not that the holder's access is then
+  accepted (a liveness run did not finish), nor the turn order of three or more
+  warps, the holder's recorded set or the acceptance bound. Its first run with
+  the hold found the wait bound two cycles short, and the specification's bound
+  now counts the first hold's start as well. The model still rejects every
+  lane of a rejected load, where the block serves the hit lanes.
 - The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
   and their synthesis passes, but none has been placed and routed. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
