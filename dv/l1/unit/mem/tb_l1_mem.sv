@@ -138,6 +138,11 @@ module tb_l1_mem
   logic        stray_acks             [      $];
   bit          fill_offered;
   l1_fill_t    fill_current;
+  bit          fill_from_read;
+
+  // Reads of one entry ask for sectors apart until their fill is taken, as
+  // the PRT requests each sector of an entry once
+  sector_mask_t open_sectors [PRT_ENTRIES];
   int          stall_left;
 
   // ==========================================================================
@@ -265,18 +270,22 @@ module tb_l1_mem
     return words;
   endfunction
 
-  // Fields a request's kind leaves undefined carry random bits
-  function automatic l1_mem_req_t make_request(bit write);
+  // Fields a request's kind leaves undefined carry random bits. A returned
+  // slot sends nothing, so only a pushed read keeps apart from open reads.
+  function automatic l1_mem_req_t make_request(outcome_e outcome);
     l1_mem_req_t req;
     req       = l1_mem_req_t'({$bits(l1_mem_req_t) / 32 + 1{$urandom}});
-    req.write = write;
+    req.write = (outcome == OUTCOME_WRITE);
     req.line  = random_line();
-    if (write) begin
+    if (outcome == OUTCOME_WRITE) begin
       req.words = random_words();
       req.data  = random_line_data();
+    end else if (outcome == OUTCOME_READ) begin
+      do req.id = entry_t'($urandom); while (open_sectors[req.id] == '1);
+      do req.sectors = random_sectors() & ~open_sectors[req.id]; while (req.sectors == '0);
     end else begin
-      req.sectors = random_sectors();
       req.id      = entry_t'($urandom);
+      req.sectors = random_sectors();
     end
     return req;
   endfunction
@@ -338,6 +347,7 @@ module tb_l1_mem
     fill_model.delete();
     reads_waiting.delete();
     acks_waiting.delete();
+    foreach (open_sectors[i]) open_sectors[i] = '0;
     stray_fills.delete();
     stray_acks.delete();
     forced.delete();
@@ -430,8 +440,9 @@ module tb_l1_mem
   function automatic void drive_fill();
     if (!fill_offered && !fill_hold) begin
       if (stray_fills.size() != 0) begin
-        fill_current = stray_fills.pop_front();
-        fill_offered = 1'b1;
+        fill_current   = stray_fills.pop_front();
+        fill_offered   = 1'b1;
+        fill_from_read = 1'b0;
       end else if (chance(fill_percent)) begin
         int due_index = -1;
         int due_count = 0;
@@ -447,18 +458,23 @@ module tb_l1_mem
         end
         if (due_index >= 0) begin
           if (due_index != 0) fills_reordered++;
-          fill_current = reads_waiting[due_index].fill;
-          fill_offered = 1'b1;
+          fill_current   = reads_waiting[due_index].fill;
+          fill_offered   = 1'b1;
+          fill_from_read = 1'b1;
           reads_waiting.delete(due_index);
         end
       end
-      if (!fill_offered && stray_fill_permille > 0 && $urandom_range(999) < stray_fill_permille)
-      begin
-        fill_current.id      = entry_t'($urandom);
-        fill_current.sectors = random_sectors();
+      // A stray fill holds a sector outside every open read of its entry,
+      // since a fill inside them must match one read exactly
+      if (!fill_offered && stray_fill_permille > 0 && $urandom_range(999) < stray_fill_permille &&
+          read_room()) begin
+        do fill_current.id = entry_t'($urandom); while (open_sectors[fill_current.id] == '1);
+        do fill_current.sectors = random_sectors();
+        while ((fill_current.sectors & ~open_sectors[fill_current.id]) == '0);
         fill_current.error   = chance(20);
         fill_current.data    = random_line_data();
         fill_offered         = 1'b1;
+        fill_from_read       = 1'b0;
       end
     end
     mem_l1_fill_valid_m = fill_offered;
@@ -530,10 +546,17 @@ module tb_l1_mem
     return OUTCOME_RETURN;
   endfunction
 
+  function automatic bit read_room();
+    foreach (open_sectors[i]) if (open_sectors[i] != '1) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void start_flight(outcome_e outcome, int delay);
     flight_t item;
+    if (outcome == OUTCOME_READ && !read_room()) outcome = OUTCOME_RETURN;
     item.outcome = outcome;
-    item.req     = make_request(outcome == OUTCOME_WRITE);
+    item.req     = make_request(outcome);
+    if (outcome == OUTCOME_READ) open_sectors[item.req.id] |= item.req.sectors;
     item.due     = cycle + longint'(delay);
     if (item.due <= last_due) item.due = last_due + 1;
     last_due = item.due;
@@ -785,6 +808,7 @@ module tb_l1_mem
       if (fill_model.size() == 0) new_head_target();
       fill_model.push_back(fill_current);
       fill_offered = 1'b0;
+      if (fill_from_read) open_sectors[fill_current.id] &= ~fill_current.sectors;
       fills_in++;
       if (fill_current.error) fills_with_error++;
       if (l1_mem_req_valid_m === 1'b1 && !mem_l1_req_ready_m) fills_during_stall++;
