@@ -44,7 +44,8 @@ module yws_l1_req_chk
 
   // Credits held by the requester and entries in the queue, counted here
   // from the ports. With the pending count and the pulse in flight they
-  // always add up to the queue depth.
+  // always add up to the queue depth. The held count stops at zero, so a
+  // request sent without a credit does not wrap it and hide the next one.
   credit_t  held_q;
   credit_t  queue_count_q;
   logic     a_stall_q;
@@ -56,7 +57,8 @@ module yws_l1_req_chk
       queue_count_q <= '0;
       a_stall_q     <= 1'b0;
     end else begin
-      held_q        <= held_q + credit_t'(l1_ws_credit_q) - credit_t'(ws_l1_req_valid_q);
+      held_q        <= held_q + credit_t'(l1_ws_credit_q) -
+                       credit_t'(ws_l1_req_valid_q && (held_q != '0));
       queue_count_q <= queue_count_q + credit_t'(ws_l1_req_valid_q) - credit_t'(queue_pop);
       a_stall_q     <= req_co_valid_a && !co_req_ready_a;
     end
