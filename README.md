@@ -226,10 +226,9 @@ models in `dv/gls/cells` instead of the library's table-based models, because
 Verilator 5.052 updates those tables at the clock edge in a way that lets the
 next flop of a chain take the new value, so a stage is lost.
 `dv/gls/tb_gls_cells.sv` checks both sets of models on flop chains first. On
-commit `df05db0` the netlist had 66,230 cells and 19 macros, and all four
-steps passed in 12 minutes. That commit predates the register-file banks'
-own request flops, so the engine's gate-level run has not been repeated on the
-RTL of this README.
+commit `cbf29ec`, whose engine RTL is that of this README, the netlist had
+68,246 cells and 19 macros, and all four steps passed in 33 minutes beside two
+layout flows and other builds.
 
 For the L1, `make gls` synthesizes `yws_l1` at 2 lanes in the same way. The
 L1 is reduced by its lane count alone, and its line-wide request queue, tag
@@ -242,7 +241,7 @@ identification read. The top-level test `ops_each` is then run on the RTL of
 that size and on the netlist in Verilator, with the checkers left out of the
 netlist build. `smoke` is not used, because it reads shared words that only 32
 lanes write. On commit `325f5de`, whose L1 RTL is that of this README apart
-from the PRT size macros, all five L1 steps passed in 49 minutes, 35 of them
+from the size macros, all five L1 steps passed in 49 minutes, 35 of them
 in Verilator's build of the netlist. `GLS_BLOCKS` selects the engine, the L1
 or both.
 
@@ -260,7 +259,7 @@ was measured on. The sections that follow give the detail.
 | Unit layouts                            | `make pnr`            | per row of the layout table | 20 of 25 engine units pass under the budget; no L1 layout   |
 | Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
-| Gate-level runs                         | `make gls`            | `df05db0`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
+| Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
 | Planted faults                          | `make mutants-check`  | `e60909b`                   | 57 of 58 recorded kills, M24 timed out (see below)          |
 
 The figures below were measured by `make test`, in the top-level test `perf`
