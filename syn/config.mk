@@ -200,11 +200,28 @@ YWS_DIE_SIDE_oc_xbar      = 130
 YWS_DIE_SIDE_oc_bank_arb  = 70
 YWS_DIE_SIDE              = $(YWS_DIE_SIDE_$(YWS_UNIT))
 
+# The units module's cells fill about 4 % of its pin-bound die. Spread over
+# all of it, they gave a clock tree from 384 ps (earliest flop, BC) to 872 ps
+# (latest flop, WC), and clk_io, set midway for both corners, left most port
+# paths short of hold, the outputs at BC and the inputs at WC. The cells are
+# therefore placed in a 120 um core in the middle of the die (31 % at
+# floorplan), and the pins stay on the die edge, with the ring between left
+# to routing. The port paths should then need no hold buffers as long as the
+# tree's latest WC delay stays under about 600 ps.
+YWS_CORE_SIDE_oc_units    = 120
+YWS_CORE_SIDE             = $(YWS_CORE_SIDE_$(YWS_UNIT))
+
 ifeq ($(YWS_DIE_SIDE),)
   export CORE_UTILIZATION = $(YWS_UTILIZATION)
 else
   export DIE_AREA         = 0 0 $(YWS_DIE_SIDE) $(YWS_DIE_SIDE)
-  export CORE_AREA        = 2 2 $(shell expr $(YWS_DIE_SIDE) - 2) $(shell expr $(YWS_DIE_SIDE) - 2)
+  ifeq ($(YWS_CORE_SIDE),)
+    export CORE_AREA      = 2 2 $(shell expr $(YWS_DIE_SIDE) - 2) $(shell expr $(YWS_DIE_SIDE) - 2)
+  else
+    YWS_CORE_LOW          = $(shell expr \( $(YWS_DIE_SIDE) - $(YWS_CORE_SIDE) \) / 2)
+    YWS_CORE_HIGH         = $(shell expr $(YWS_CORE_LOW) + $(YWS_CORE_SIDE))
+    export CORE_AREA      = $(YWS_CORE_LOW) $(YWS_CORE_LOW) $(YWS_CORE_HIGH) $(YWS_CORE_HIGH)
+  endif
 
   # Routability-driven placement of the collector units at 4 % utilization
   # kept reverting to its snapshot for an hour over 0.3 % of tiles at the
