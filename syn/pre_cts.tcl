@@ -12,6 +12,12 @@
 # the same depth, so the port delays keep their share of the cycle relative to
 # the flops they meet. The latency is set with -source because a virtual
 # clock's network latency is dropped after the tree is built.
+#
+# The latency report without a corner gives the earliest delay at any corner
+# and the latest at any corner, here the earliest flop at BC and the latest
+# at WC, and one latency serves both corners. Each corner's own range is
+# printed as well, because a deep tree puts the midpoint well above the BC
+# delays and well below the WC delays.
 proc yws_io_latency_set {} {
   # A unit without flops has no tree, and its port paths run from clk_io to
   # clk_io
@@ -32,6 +38,17 @@ proc yws_io_latency_set {} {
   set_clock_latency -source $latency [get_clocks clk_io]
   puts [format "pre_cts: clk insertion delay %.1f to %.1f, clk_io source latency %.1f" \
           $lo $hi $latency]
+
+  # Range at each corner
+  foreach scene [get_scenes] {
+    sta::redirect_string_begin
+    report_clock_latency -clocks [get_clocks clk] -scenes $scene
+    set text [sta::redirect_string_end]
+    if { ![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+)\s+latency} $text -> lo hi] } {
+      error "pre_cts: no rising-edge latency at $scene in the clock latency report:\n$text"
+    }
+    puts [format "pre_cts: clk insertion delay at %s %.1f to %.1f" $scene $lo $hi]
+  }
 }
 
 rename clock_tree_synthesis yws_flow_clock_tree_synthesis
