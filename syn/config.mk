@@ -217,6 +217,13 @@ YWS_DIE_SIDE              = $(YWS_DIE_SIDE_$(YWS_UNIT))
 # to routing. The port paths should then need no hold buffers as long as the
 # tree's latest WC delay stays under about 600 ps.
 YWS_CORE_SIDE_oc_units    = 120
+
+# The dispatch module's 1,011 um2 of cells spread over its 200 um die put up
+# to eight buffers on each credit input's way to the pipe flops, and left it
+# 123 ps short of setup after the tree. Its cells are packed in a 70 um core
+# in the middle of the die (about 21 %), as the units module's are, to
+# shorten those wires.
+YWS_CORE_SIDE_oc_dispatch = 70
 YWS_CORE_SIDE             = $(YWS_CORE_SIDE_$(YWS_UNIT))
 
 ifeq ($(YWS_DIE_SIDE),)
