@@ -7,20 +7,30 @@
 -- ----------------------------------------------------------------------------
 
 const
-  WARPS      : 2;
-  HOLD_LIMIT : 2;       -- cycles of one hold
-  WAIT_BOUND : (WARPS - 1) * (HOLD_LIMIT + 2) + 2;
-  LINES      : 3;       -- lines of the one set
-  WAYS       : 2;
-  SECTORS    : 2;
-  SUBSETS    : 4;       -- 2 ** SECTORS
-  ENTRIES    : 2;       -- PRT line entries
-  RECORDS    : 2;       -- waiter records
-  FIFO_DEPTH : 2;       -- memory request FIFO
-  SHAPES     : 4;       -- access shapes, see shape_op
-  ACCESSES   : 4;       -- accesses entering C in one run
-  READS      : 2;       -- reads executed by memory and not yet filled
-  OWED_MAX   : 6;       -- (RECORDS + 1) x SECTORS, waiting and in flight
+  WARPS        : 2;
+  HOLD_LIMIT   : 2;       -- cycles of one hold
+  TIMED        : false;   -- memory and resends on the terms of the bound
+  READ_LATENCY : 1;       -- L, read handshake to fill offered, when timed
+  RESEND_DELAY : 1;       -- R, reject decision to resend at C, when timed
+  LINES        : 3;       -- lines of the one set
+  WAYS         : 2;
+  SECTORS      : 2;
+  SUBSETS      : 4;       -- 2 ** SECTORS
+  ENTRIES      : 2;       -- PRT line entries
+  RECORDS      : 2;       -- waiter records
+  FIFO_DEPTH   : 2;       -- memory request FIFO
+  SHAPES       : 4;       -- access shapes, see shape_op
+  ACCESSES     : 4;       -- new accesses entering C in one run
+  READS        : 2;       -- reads executed by memory and not yet filled
+  OWED_MAX     : (RECORDS + 1) * SECTORS;   -- lanes waiting and in flight
+
+  -- Progress bounds. A fill goes alone and first at C, so each outstanding
+  -- fill of the acceptance bound's B takes one cycle here.
+  PIPE_DEPTH   : 3;       -- C, T1 and T2
+  WAIT_BOUND   : (WARPS - 1) * (HOLD_LIMIT + 2) + 2;
+  FREE_BOUND   : FIFO_DEPTH + READ_LATENCY + ENTRIES * SECTORS + 2 * RECORDS;
+  SERVE_BOUND  : FREE_BOUND + RESEND_DELAY + PIPE_DEPTH;
+  ACCEPT_BOUND : WARPS * (HOLD_LIMIT + 2);
 
 type
   warp_t        : scalarset(WARPS);
@@ -48,7 +58,10 @@ type
                          REJECT_CLOSED, REJECT_COMPLETE, REJECT_HELD, REJECT_BYPASS };
   hold_count_t  : 0 .. HOLD_LIMIT - 1;
   wait_count_t  : 0 .. WAIT_BOUND;
-  turns_t       : 0 .. WARPS;
+  serve_count_t : 0 .. SERVE_BOUND;
+  reject_age_t  : 0 .. ACCEPT_BOUND;
+  latency_t     : 0 .. READ_LATENCY;
+  resend_t      : 0 .. RESEND_DELAY;
 
   way_rec_t : record
     tag         : line_t;
@@ -98,6 +111,7 @@ type
     op          : op_t;
     line        : line_t;
     sectors     : mask_t;
+    age         : resend_t;         -- cycles since the reject, when timed
   end;
 
   request_rec_t : record
@@ -112,6 +126,7 @@ type
     entry       : entry_t;
     sectors     : mask_t;
     data        : data_t;
+    age         : latency_t;        -- cycles since the handshake, when timed
   end;
 
   store_rec_t : record
@@ -146,6 +161,7 @@ var
   waiting       : array [warp_t] of boolean;
   hold_active   : boolean;
   holder        : warp_t;           -- last holder between holds
+  following     : array [warp_t] of warp_t;   -- turn order, fixed at reset
   hold_count    : hold_count_t;     -- cycles held so far
   hold_slack    : 0 .. 2;           -- cycles left without a hold
 
@@ -158,7 +174,9 @@ var
   store         : store_rec_t;
   owed          : array [warp_t] of owed_t;
   wait_cycles   : array [warp_t] of wait_count_t;
-  turns_passed  : array [warp_t] of turns_t;
+  passed        : array [warp_t] of array [warp_t] of boolean;   -- [w][v], v held while w waits
+  serve_cycles  : array [warp_t] of serve_count_t;   -- from the first hold, when timed
+  reject_cycles : array [warp_t] of reject_age_t;    -- from the first reject, when timed
 
 -- ----------------------------------------------------------------------------
 -- Masks
@@ -380,15 +398,19 @@ begin
   return REJECT_NONE;
 end;
 
--- With two warps, the first waiting warp after the last holder is the other
--- warp if it waits, else the last holder. That order needs no warp numbers,
--- so the warps stay a scalarset.
+-- The turn order is one cycle through every warp, kept as the warp that
+-- follows each. It stands for increasing warp numbers with the wrap from the
+-- last warp to warp 0, and it needs no warp numbers, so the warps stay a
+-- scalarset.
 function next_holder() : warp_t;
+var w : warp_t;
 begin
-  for w : warp_t do
-    if w != holder & waiting[w] then return w; end;
+  w := following[holder];
+  for n := 1 to WARPS do
+    if waiting[w] then return w; end;
+    w := following[w];
   end;
-  assert waiting[holder] "no waiting warp for the hold";
+  error "no waiting warp for the hold";
   return holder;
 end;
 
@@ -538,6 +560,7 @@ var e       : entry_t;
 var missing : mask_t;
 var fetch   : mask_t;
 var cause   : reject_t;
+var served  : owed_t;
 var entries_before : 0 .. ENTRIES;
 var records_before : 0 .. RECORDS;
 var ways_before    : 0 .. WAYS;
@@ -702,11 +725,27 @@ begin
         enqueue(REQUEST_READ, l, e, missing);
         plru := other_way(x);
       end;
+
+      -- a rejected LD still serves its lanes on valid sectors, unless closed
+      if cause != REJECT_NONE & cause != REJECT_CLOSED & tag_hit(l) then
+        x := hit_way(l);
+        out.way := x;
+        for k : sector_t do
+          out.reads[k] := s.sectors[k] & ways[x].valid[k];
+        end;
+        if !is_empty(out.reads) then plru := other_way(x); end;
+      end;
     end;
 
-    if cause = REJECT_NONE & s.op != OP_ST then
-      assert owed[w] + popcount(s.sectors) <= OWED_MAX "owed lanes overflow";
-      owed[w] := owed[w] + popcount(s.sectors);
+    -- lanes accepted, to be written back once
+    if s.op != OP_ST then
+      if cause = REJECT_NONE then
+        served := popcount(s.sectors);
+      else
+        served := popcount(out.reads);
+      end;
+      assert owed[w] + served <= OWED_MAX "owed lanes overflow";
+      owed[w] := owed[w] + served;
     end;
 
     -- the last free entry, waiter and way stay with the holder
@@ -828,8 +867,8 @@ begin
   if d.decided then
     waiting[d.warp] := resource_reject(d.cause) | d.cause = REJECT_HELD;
     if !waiting[d.warp] then
-      wait_cycles[d.warp]  := 0;
-      turns_passed[d.warp] := 0;
+      wait_cycles[d.warp] := 0;
+      for v : warp_t do passed[d.warp][v] := false; end;
     end;
     used := hold_active & d.warp = holder & !resource_reject(d.cause);
   end;
@@ -859,6 +898,78 @@ end;
 function hold_on_time() : boolean;
 begin
   return hold_active | !any_waiting() | hold_slack > 0;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Progress bounds at T2, when timed
+-- ----------------------------------------------------------------------------
+
+-- A warp's counts run until an access of the warp is decided with no lane
+-- rejected. The acceptance count starts at the warp's first hold, and the
+-- one-line count at its first reject for a resource or the hold.
+procedure advance_bounds(d : stage_rec_t);
+begin
+  for w : warp_t do
+    if d.decided & d.warp = w & d.cause = REJECT_NONE then
+      undefine serve_cycles[w];
+      undefine reject_cycles[w];
+    else
+      if !isundefined(serve_cycles[w]) then
+        serve_cycles[w] := serve_cycles[w] + 1;
+      end;
+      if !isundefined(reject_cycles[w]) then
+        reject_cycles[w] := reject_cycles[w] + 1;
+      elsif d.decided & d.warp = w & (resource_reject(d.cause) | d.cause = REJECT_HELD) then
+        reject_cycles[w] := 0;
+      end;
+    end;
+  end;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Memory
+-- ----------------------------------------------------------------------------
+
+function free_read() : boolean;
+begin
+  return exists k : read_t do !reads[k].valid end;
+end;
+
+procedure execute_head();
+var found : boolean;
+var k     : read_t;
+begin
+  if fifo[0].kind = REQUEST_READ then
+    assert free_read() "memory holds more reads than the model";
+    found := false;
+    for j : read_t do
+      if !found & !reads[j].valid then
+        found := true;
+        k := j;
+      end;
+    end;
+    reads[k].valid   := true;
+    reads[k].entry   := fifo[0].entry;
+    reads[k].sectors := fifo[0].sectors;
+    for j : sector_t do
+      if fifo[0].sectors[j] then
+        reads[k].data[j] := memory[fifo[0].line][j];
+      else
+        undefine reads[k].data[j];
+      end;
+    end;
+    if TIMED then reads[k].age := 0; end;
+  else
+    for j : sector_t do
+      if fifo[0].sectors[j] then memory[fifo[0].line][j] := 1; end;
+    end;
+  end;
+
+  for j : slot_t do
+    if j + 1 < fifo_count then fifo[j] := fifo[j + 1]; end;
+  end;
+  fifo_count := fifo_count - 1;
+  undefine fifo[fifo_count];
 end;
 
 -- ----------------------------------------------------------------------------
@@ -894,6 +1005,11 @@ begin
     end;
   end;
 
+  -- the memory request port is always ready when timed
+  if TIMED & fifo_count > 0 then
+    execute_head();
+  end;
+
   -- T2 and the D1 of the same access
   d := decide(t2);
   if d.decided & d.cause != REJECT_NONE then
@@ -901,14 +1017,70 @@ begin
     retry[d.warp].valid   := true;
     retry[d.warp].op      := t2.op;
     retry[d.warp].line    := t2.line;
-    retry[d.warp].sectors := t2.sectors;
+    for k : sector_t do
+      retry[d.warp].sectors[k] := t2.sectors[k] & !(d.kind = STAGE_ACCESS & d.reads[k]);
+    end;
+    if TIMED then retry[d.warp].age := 0; end;
   end;
   advance_hold(d);
+  if TIMED then advance_bounds(d); end;
   bank_access(d);
 
   t2 := t1;
   t1 := next_c;
+
+  -- ages of executed reads and waiting resends
+  if TIMED then
+    for k : read_t do
+      if reads[k].valid & reads[k].age < READ_LATENCY then
+        reads[k].age := reads[k].age + 1;
+      end;
+    end;
+    for w : warp_t do
+      if retry[w].valid & retry[w].age < RESEND_DELAY then
+        retry[w].age := retry[w].age + 1;
+      end;
+    end;
+  end;
   forget_idle();
+end;
+
+-- ----------------------------------------------------------------------------
+-- Timed environment
+-- ----------------------------------------------------------------------------
+
+-- When timed, memory offers each fill at most READ_LATENCY cycles after its
+-- read's handshake, and C takes it, since C takes a fill first. A rejected
+-- warp resends within RESEND_DELAY cycles of the reject, unless C cannot take
+-- a new access then. Resends then fall outside the run's count of accesses.
+function fill_due() : boolean;
+begin
+  return TIMED & exists k : read_t do
+    reads[k].valid & reads[k].age >= READ_LATENCY
+  end;
+end;
+
+function retry_due(w : warp_t) : boolean;
+begin
+  return TIMED & retry[w].valid & retry[w].age >= RESEND_DELAY
+         & new_access_allowed() & !warp_busy(w);
+end;
+
+function any_retry_due() : boolean;
+begin
+  return exists w : warp_t do retry_due(w) end;
+end;
+
+function forced() : boolean;
+begin
+  return fill_due() | any_retry_due();
+end;
+
+function timed_work() : boolean;
+begin
+  return TIMED & (fifo_count > 0
+                  | (exists k : read_t do reads[k].valid end)
+                  | (exists w : warp_t do retry[w].valid end));
 end;
 
 ruleset w : warp_t; h : shape_t; l : line_t do
@@ -919,6 +1091,7 @@ ruleset w : warp_t; h : shape_t; l : line_t do
     & !warp_busy(w)
     & !retry[w].valid
     & (shape_op(h) = OP_ST -> stores_sent = 0)
+    & !forced()
   ==>
   var c : stage_rec_t;
   begin
@@ -937,10 +1110,12 @@ end;
 ruleset w : warp_t do
   rule "cycle with a retry"
     retry[w].valid
-    & accesses_left > 0
+    & (TIMED | accesses_left > 0)
     & new_access_allowed()
     & hold_on_time()
     & !warp_busy(w)
+    & !fill_due()
+    & (retry_due(w) | !any_retry_due())
   ==>
   var c : stage_rec_t;
   begin
@@ -952,15 +1127,17 @@ ruleset w : warp_t do
     c.sectors := retry[w].sectors;
     undefine retry[w];
     retry[w].valid := false;
-    accesses_left := accesses_left - 1;
+    if !TIMED then accesses_left := accesses_left - 1; end;
     cycle(c);
   end;
 end;
 
 -- Cycles pass while a warp waits, so a hold can start and expire.
 rule "cycle"
-  (t1.kind != STAGE_EMPTY | t2.kind != STAGE_EMPTY | any_replay() | any_waiting())
+  (t1.kind != STAGE_EMPTY | t2.kind != STAGE_EMPTY | any_replay() | any_waiting()
+   | timed_work())
   & hold_on_time()
+  & !forced()
 ==>
 var c : stage_rec_t;
 begin
@@ -992,20 +1169,22 @@ end;
 -- Hold start, between cycles
 -- ----------------------------------------------------------------------------
 
--- The search starts at warp 0 after reset. Either warp may be warp 0, so the
--- first hold goes to any waiting warp.
+-- The search starts at warp 0 after reset. Any warp may be warp 0, so the
+-- first hold goes to any waiting warp, and the order goes on from it.
 ruleset h : warp_t do
   rule "hold starts"
     !hold_active & waiting[h] & (isundefined(holder) | h = next_holder())
   ==>
   begin
     for w : warp_t do
-      if waiting[w] & w != h & turns_passed[w] < WARPS then
-        turns_passed[w] := turns_passed[w] + 1;
+      if waiting[w] & w != h then
+        assert !passed[w][h] "waiting warp passed over twice";
+        passed[w][h] := true;
       end;
     end;
-    turns_passed[h] := 0;
+    for v : warp_t do passed[h][v] := false; end;
     undefine wait_cycles[h];
+    if TIMED & isundefined(serve_cycles[h]) then serve_cycles[h] := 0; end;
     hold_active := true;
     holder      := h;
     hold_count  := 0;
@@ -1017,46 +1196,11 @@ end;
 -- Memory, between cycles
 -- ----------------------------------------------------------------------------
 
-function free_read() : boolean;
-begin
-  return exists k : read_t do !reads[k].valid end;
-end;
-
 rule "memory executes"
-  fifo_count > 0 & (fifo[0].kind = REQUEST_READ -> free_read())
+  !TIMED & fifo_count > 0 & (fifo[0].kind = REQUEST_READ -> free_read())
 ==>
-var found : boolean;
-var k     : read_t;
 begin
-  if fifo[0].kind = REQUEST_READ then
-    found := false;
-    for j : read_t do
-      if !found & !reads[j].valid then
-        found := true;
-        k := j;
-      end;
-    end;
-    reads[k].valid   := true;
-    reads[k].entry   := fifo[0].entry;
-    reads[k].sectors := fifo[0].sectors;
-    for j : sector_t do
-      if fifo[0].sectors[j] then
-        reads[k].data[j] := memory[fifo[0].line][j];
-      else
-        undefine reads[k].data[j];
-      end;
-    end;
-  else
-    for j : sector_t do
-      if fifo[0].sectors[j] then memory[fifo[0].line][j] := 1; end;
-    end;
-  end;
-
-  for j : slot_t do
-    if j + 1 < fifo_count then fifo[j] := fifo[j + 1]; end;
-  end;
-  fifo_count := fifo_count - 1;
-  undefine fifo[fifo_count];
+  execute_head();
 end;
 
 -- ----------------------------------------------------------------------------
@@ -1064,6 +1208,9 @@ end;
 -- ----------------------------------------------------------------------------
 
 procedure reset_all();
+var first   : warp_t;
+var last    : warp_t;
+var started : boolean;
 begin
   for x : way_t do
     undefine ways[x];
@@ -1105,6 +1252,17 @@ begin
     retry[w].valid := false;
   end;
   hold_active := false;
+  started := false;
+  for w : warp_t do
+    if started then
+      following[last] := w;
+    else
+      first   := w;
+      started := true;
+    end;
+    last := w;
+  end;
+  following[last] := first;
   undefine holder;
   undefine hold_count;
   undefine hold_slack;
@@ -1116,7 +1274,9 @@ begin
   for w : warp_t do
     owed[w]         := 0;
     wait_cycles[w]  := 0;
-    turns_passed[w] := 0;
+    for v : warp_t do passed[w][v] := false; end;
+    undefine serve_cycles[w];
+    undefine reject_cycles[w];
   end;
 end;
 
@@ -1126,11 +1286,13 @@ begin
 end;
 
 -- A drained run starts again, so its last state is no deadlock. Rejected
--- lanes that the run has no access left to send again are dropped.
+-- lanes that the run has no access left to send again are dropped, except
+-- when timed, where resends fall outside the count and are all sent first.
 rule "restart"
   accesses_left = 0 & t1.kind = STAGE_EMPTY & t2.kind = STAGE_EMPTY
   & fifo_count = 0 & !(exists k : read_t do reads[k].valid end)
   & (forall e : entry_t do entries[e].state = ENTRY_FREE end)
+  & !timed_work()
 ==>
 begin
   reset_all();
@@ -1189,12 +1351,21 @@ invariant "accepted lanes owed match waiter records"
 invariant "hold kept by a warp that does not wait"
   hold_active -> waiting[holder];
 
-invariant "waiting warp passed over twice"
-  forall w : warp_t do
-    turns_passed[w] <= WARPS - 1
-  end;
-
 invariant "waiting warp without the hold past the bound"
   forall w : warp_t do
     isundefined(wait_cycles[w]) | wait_cycles[w] < WAIT_BOUND
+  end;
+
+invariant "kept resources not free within the bound of the hold's start"
+  (TIMED & hold_active & hold_count >= FREE_BOUND)
+    -> (free_entries() >= 1 & free_records() >= 1 & open_ways() >= 1);
+
+invariant "holder not accepted within the acceptance bound"
+  forall w : warp_t do
+    isundefined(serve_cycles[w]) | serve_cycles[w] < SERVE_BOUND
+  end;
+
+invariant "rejected access not accepted within the bound for one line"
+  forall w : warp_t do
+    isundefined(reject_cycles[w]) | reject_cycles[w] < ACCEPT_BOUND
   end;
