@@ -403,11 +403,40 @@ formal:
 # Protocol models, run outside CI
 # ============================================================================
 
-model:
+# The L1 pipeline model also runs in the configurations below, each a copy
+# of the model in the build folder with the constants listed changed. The
+# timed ones hold memory and resends to the terms of the acceptance bound,
+# with the hold limit one above the bound B of the freed resources. The
+# latency and one_waiter runs fail that bound, which is a known disagreement
+# with the specification, so make model fails until it is resolved.
+L1_MODEL_DIR             = $(BUILD)/l1model
+L1_PIPELINE             := dv/l1/murphi/yws_l1_pipeline.m
+L1_PIPELINE_CONFIGS     := timed latency one_waiter three_warps
+L1_PIPELINE_timed       := TIMED=true HOLD_LIMIT=12
+L1_PIPELINE_latency     := TIMED=true HOLD_LIMIT=13 READ_LATENCY=2
+L1_PIPELINE_one_waiter  := TIMED=true HOLD_LIMIT=10 RECORDS=1
+L1_PIPELINE_three_warps := WARPS=3 RECORDS=1
+L1_PIPELINE_COPIES       = $(patsubst %,$(L1_MODEL_DIR)/yws_l1_pipeline_%.m,$(L1_PIPELINE_CONFIGS))
+
+# A constant missing from the model stops the copy
+$(L1_MODEL_DIR)/yws_l1_pipeline_%.m: $(L1_PIPELINE) Makefile
+	@mkdir -p $(@D)
+	@cp $< $@.tmp
+	@for setting in $(L1_PIPELINE_$*); do \
+	   name=$${setting%%=*}; \
+	   if ! grep -qE "^  $$name +: " $@.tmp; then \
+	     echo "model: no constant $$name in $<" >&2; rm -f $@.tmp; exit 1; \
+	   fi; \
+	   sed -i -E "s/^(  $$name +: )[^;]*;/\1$${setting#*=};/" $@.tmp; \
+	 done
+	@mv $@.tmp $@
+
+# The three-warp configuration takes about five minutes on one core
+model: $(L1_PIPELINE_COPIES)
 	@status=0; \
 	 dv/murphi/run_models.sh $(BUILD)/model || status=1; \
-	 dv/murphi/run_models.sh $(BUILD)/l1model dv/l1/murphi/yws_l1_messages.m \
-	   dv/l1/murphi/yws_l1_pipeline.m || status=1; \
+	 MODEL_TIME_LIMIT=900 dv/murphi/run_models.sh $(L1_MODEL_DIR) dv/l1/murphi/yws_l1_messages.m \
+	   $(L1_PIPELINE) $(L1_PIPELINE_COPIES) || status=1; \
 	 exit $$status
 
 clean:

@@ -8,7 +8,8 @@ script_dir="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 repo_root="$(cd "${script_dir}/../.." && pwd)"
 out_dir="${1:-${repo_root}/build/model}"
 
-time_limit=300
+# The cut-off of each checker can be raised for larger configurations
+time_limit=${MODEL_TIME_LIMIT:-300}
 threads=2
 
 # Model files after the output folder, the issue engine's two by default
@@ -79,7 +80,7 @@ for index in "${!models[@]}"; do
   fi
 
   explored=$(grep -o '[0-9]* states, [0-9]* rules fired' "${log}" 2> /dev/null || true)
-  printf '%-16s %-40s %s %s\n' "${model}" "${result}" "${explored:-}" \
+  printf '%-32s %-40s %s %s\n' "${model}" "${result}" "${explored:-}" \
     "${elapsed:+in ${elapsed} s}"
 
   if [[ "${result}" == "PASS" ]]; then
