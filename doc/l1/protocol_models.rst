@@ -24,12 +24,15 @@ File                                  Content
 
 ``make model`` runs both with the issue engine's runner,
 ``dv/murphi/run_models.sh out_dir model.m ...``, which writes the generated C,
-the checkers and their logs to ``build/l1model``. Each checker is compiled
-with ``cc -O2 -mcx16``, runs with two threads and stuttering deadlock
-detection, and is stopped after 300 s. The script exits non-zero if a tool is
-missing, if a checker reports an error, a deadlock or a liveness failure, or if
-it is cut off. Its last line is ``N passed, N failed``. Rumur is installed from
-the Debian package ``rumur``.
+the checkers and their logs to ``build/l1model``. The pipeline model also runs
+in four further configurations (section 3.2), each a copy of the model in that
+folder with some constants changed, and a constant missing from the model
+stops the copy. Each checker is compiled with ``cc -O2 -mcx16``, runs with two
+threads and stuttering deadlock detection, and is stopped after 900 s for the
+L1 (``MODEL_TIME_LIMIT``, 300 s by default). The script exits non-zero if a
+tool is missing, if a checker reports an error, a deadlock or a liveness
+failure, or if it is cut off. Its last line is ``N passed, N failed``. Rumur is
+installed from the Debian package ``rumur``.
 
 2. Message Model
 ================
@@ -169,17 +172,18 @@ Pipeline timing                    Covered by the pipeline model
 The model holds one set with two ways (tag, sector valid bits, reserved bit,
 row data) and its pseudo-LRU bit, two PRT entries with their waiter lists, two
 waiter records, the T1 and T2 registers, the memory request FIFO, the progress
-hold with the waiting bit of each warp, and the memory. One rule step is one
-clock cycle. In each cycle, C takes a fill offered by memory, else the next
-replay, else a new access or none, and the access at T2 is decided and performs
-its D1 bank reads and writes.
+hold with the waiting bit of each warp and the turn order, and the memory. One
+rule step is one clock cycle. In each cycle, C takes a fill offered by memory,
+else the next replay, else a new access or none, and the access at T2 is
+decided and performs its D1 bank reads and writes.
 
 The D1 work is applied in the cycle of T2. The array is read and written only
 at D1, in T2 order, and no T2 decision reads the array, so this folding loses
 no ordering. T2 decides on the tables as the previous T2 left them, which is
 the T1 read with the T2 write of the same cycle forwarded. Memory executes the
 FIFO head between cycles and holds up to two executed reads, which it offers
-in any order.
+in any order. The timed configurations of section 3.2 fix these delays
+instead.
 
 The access shapes are listed below. Lines are a scalarset of three.
 
@@ -194,9 +198,11 @@ Shape Access                       Purpose
 ===== ============================ ===============================================
 
 A warp sends its next access only after its previous one has left T2, as the
-issue engine waits for the accept. A warp whose access was rejected sends the
-same access again before any other, as the issue engine resends rejected
-lanes. A new or resent access waits at C while a replay is pending, because C
+issue engine waits for the accept. A rejected LD serves its lanes on valid
+sectors at once, as the Interface Specification (section 4.2) requires, except
+on a closed entry, which rejects every lane. A warp whose access was rejected
+sends its rejected lanes again before any other access, as the issue engine
+does. A new or resent access waits at C while a replay is pending, because C
 takes the replay first, and while the memory request FIFO has no room for it.
 The FIFO is the only stall of the plan that the model contains.
 
@@ -212,13 +218,14 @@ Waiting             A warp starts waiting at the T2 decision of an access reject
                     ``REJECT_HELD``, and stops at the decision of an access with
                     none of these causes.
 Start               Between cycles, while no hold is active and a warp waits. The
-                    hold goes to the other warp if it waits, else to the last
-                    holder. The first hold after reset may go to either waiting
-                    warp, because either of them can be warp 0.
+                    hold goes to the first waiting warp after the last holder in
+                    the turn order, the last holder itself coming last. The first
+                    hold after reset may go to any waiting warp, because any of
+                    them can be warp 0.
 Start time          Any cycle up to two cycles after the first warp starts waiting
                     or after the previous hold ends. A cycle that would pass this
                     limit cannot be taken until the hold starts.
-Kept resources      An access of the other warp that would take the last free
+Kept resources      An access of another warp that would take the last free
                     entry, waiter or unreserved way is rejected with
                     ``REJECT_HELD``, ahead of the other resource causes. The
                     holder's accesses are decided normally.
@@ -234,9 +241,11 @@ these points, two cycles without a hold may follow an expiry, and one may
 follow a use or a first reject. While a warp waits, a cycle may pass with
 nothing at C, T1 or T2, so a hold can run out while no access is sent.
 
-With two warps the next holder is the other warp when it waits, which needs no
-warp numbers, so the warps remain a scalarset. At most one hold is active by
-construction, since the model has a single holder register.
+The turn order is kept as the warp that follows each warp, one cycle through
+all of them, built at reset. It stands for increasing warp numbers with the
+wrap to warp 0, and it needs no warp numbers, so the warps remain a scalarset
+at any count. At most one hold is active by construction, since the model has
+a single holder register.
 
 3.2 Size
 --------
@@ -270,6 +279,66 @@ not count against the run gave more than 9 million states. A hold limit of 3
 gave 5,570,814 states in 163 s, against 4,724,083 states in 127 s for a limit
 of 2, both with the wait bound raised by two cycles, so the limit was set to 2
 to keep the run well inside the 300 s cut-off.
+
+The configurations are listed below. The first is the model as written, and
+the others are made by ``make model``.
+
+================ ============================================ ================================
+Configuration    Constants changed                            Purpose
+================ ============================================ ================================
+Base             none                                         Safety rules and the wait bound
+                                                              under any memory and resend
+                                                              timing
+``timed``        ``TIMED``, ``HOLD_LIMIT`` 12                 Acceptance bounds, read latency
+                                                              of 1 cycle
+``latency``      ``TIMED``, ``HOLD_LIMIT`` 13,                Acceptance bounds, read latency
+                 ``READ_LATENCY`` 2                           of 2 cycles
+``one_waiter``   ``TIMED``, ``HOLD_LIMIT`` 10, ``RECORDS`` 1  Acceptance bounds, one waiter
+                                                              record
+``three_warps``  ``WARPS`` 3, ``RECORDS`` 1                   Turn order of three warps
+================ ============================================ ================================
+
+In a timed configuration the environment meets the terms under which the
+Interface Specification (section 6.3) bounds the time a holder needs. The
+memory request port is always ready, so the FIFO head is executed in every
+cycle. Memory offers each fill at most ``READ_LATENCY`` cycles after its
+read's handshake, and C takes it then, because C takes a fill first. Every
+warp sends its rejected lanes again at most ``RESEND_DELAY`` cycles (1 in all
+three) after the reject's decision, or as soon after as C takes a new access.
+These resends fall outside the run's count of accesses, so no rejected lane is
+dropped, and a run starts again only once none is left. The hold limit is one
+cycle above ``B``, the smallest value that the specification's condition
+``B < HOLD_LIMIT`` allows.
+
+The specification's bounds are taken at the size of the model as listed below.
+A fill goes alone and first at C, so each outstanding fill costs one cycle,
+where the specification allows ``FILL_WAIT_LIMIT + 1``. The pipeline depth is
+that of C, T1 and T2.
+
+=========================== ===================================== ======= ========= ============
+Bound                       In the model                          timed   latency   one_waiter
+=========================== ===================================== ======= ========= ============
+Kept resources free (``B``) ``FIFO_DEPTH + L + ENTRIES x SECTORS  11      12        9
+                            + 2 x RECORDS``
+Holder accepted             ``B + R + 3``                         15      16        13
+Lanes of one line accepted  ``WARPS x (HOLD_LIMIT + 2)``          28      30        24
+=========================== ===================================== ======= ========= ============
+
+The holder's count starts when the warp's first hold starts, and the one-line
+count at its first reject for a resource or for the hold. Both run until an
+access of the warp is decided with no lane rejected, also after the hold has
+ended, and a count that reaches its bound fails the check.
+
+The three-warp configuration is not timed, and its wait bound is 10 cycles.
+It has one waiter record, so that one miss takes it and the other three
+accesses of a run can leave all three warps waiting. A warp is then passed
+over by both others before it holds, which a probe of the checker showed to
+be reached. Two earlier runs, made before rejected loads served their hit
+lanes, did not reach it. With two waiter records, untimed, four accesses leave
+at most two warps waiting, and that run took 890 s on one thread for
+17,050,829 states. Timed, with five accesses, it passed every check with
+3,439,381 states in 341 s, but no state had three warps waiting, because the
+entries free too quickly.
 
 3.3 Properties
 --------------
@@ -332,12 +401,28 @@ The checks are listed below by the name the checker reports.
      - assertion
      - No cycle passes the latest start of a hold
    * - waiting warp passed over twice
-     - invariant
-     - Before a waiting warp holds, the other warp holds at most once
+     - assertion
+     - Before a waiting warp holds, every other warp holds at most once
    * - waiting warp without the hold past the bound
      - invariant
      - A waiting warp holds within the wait bound of its first reject
        (section 3.5)
+   * - kept resources not free within the bound of the hold's start
+     - invariant, timed
+     - The entry, waiter and way kept for a holder are all free once the
+       hold has lasted ``B`` cycles
+   * - holder not accepted within the acceptance bound
+     - invariant, timed
+     - Every rejected lane of a holder is accepted within ``B + R`` cycles of
+       its first hold's start plus the pipeline depth (section 3.6)
+   * - rejected access not accepted within the bound for one line
+     - invariant, timed
+     - Rejected lanes of one line are accepted within
+       ``WARPS x (HOLD_LIMIT + 2)`` cycles of the first reject
+   * - memory holds more reads than the model
+     - assertion, timed
+     - Two read slots suffice for a memory that is always ready. This is a
+       limit of the model, not a rule of the block
 
 The hold count is a range of ``0`` to ``HOLD_LIMIT - 1``, so a hold that
 outlived its limit would stop the checker with a range error.
@@ -348,9 +433,11 @@ can never be served is not reported as a deadlock. A Rumur liveness property
 that every rejected access is accepted was tried on a version with resends
 outside the run's count. Its search ended at 9.23 million states in 234 s, but
 the liveness pass then proved about 2,000 states per second with 8.8 million
-left, so the property was removed. The wait bound shows that the hold reaches
-every waiting warp. It does not show that the holder's access is then
-accepted, which depends on memory latency (section 3.4).
+left, so the property was removed. Acceptance is checked instead by the counts
+of the timed configurations, which turn the specification's bounds into
+safety properties. In the other configurations memory and resends may wait
+without limit, and the wait bound shows only that the hold reaches every
+waiting warp.
 
 To show that the hold checks can fail, the model was run with one rule
 changed. The runs are listed below. The
@@ -385,11 +472,40 @@ in parallel.
    * - A first reject allows two cycles without a hold
      - waiting warp without the hold past the bound
      - 1,669,868
+   * - The search for the next holder starts two warps after the last
+       holder (``three_warps``)
+     - waiting warp passed over twice
+     - 1,864,837
+   * - The wait bound one cycle lower (``three_warps``)
+     - waiting warp without the hold past the bound
+     - 6,401,316
+   * - The acceptance bound one cycle lower, 14 (``timed``)
+     - holder not accepted within the acceptance bound
+     - 201,250
+   * - ``B`` of the kept-resources check lowered from 11 to 4 (``timed``)
+     - kept resources not free within the bound of the hold's start
+     - 96,482
+   * - The one-line bound lowered from 28 to 14 (``timed``)
+     - rejected access not accepted within the bound for one line
+     - 201,249
+   * - Hit lanes of a rejected LD served but not counted as accepted
+     - accepted lanes owed match waiter records
+     - 13,327
 
 Before the check on the holder's rejects was added, the change in which the
 holder's own accesses are checked against the hold found nothing and reached
 the same 4,724,083 states as the unchanged model, because no other check
 depends on the holder being accepted.
+
+The rows from the search that starts two warps late on were run with one
+thread on the model of this document. The others were run before the third
+warp and the served hit lanes were added. In the ``timed`` configuration each
+bound passes one cycle higher than the value that fails, at 15, 5 and 15. A
+holder is therefore accepted at the latest in the 15th cycle of its first
+hold, which is exactly the bound, the kept resources are free after at most 5
+of the 11 cycles of ``B``, and rejected lanes of one line are accepted within
+15 of the 28 cycles allowed. The three-warp wait bound of 10 cycles is also
+reached exactly.
 
 3.4 Left out
 ------------
@@ -408,16 +524,23 @@ Partial forwarding                 T2 always sees the previous T2 write. No run
                                    without forwarding was made
 Shared memory, errors, reset       Outside the tag and PRT protocol
 Recorded set of the holder         One set, which is always the holder's
-Turn order of three or more warps  With two warps the next holder is always the
-                                   other waiting warp
-Time a holder needs (``B``)        Memory latency and resends are not timed, so
-                                   the acceptance bounds of the Interface
-                                   Specification section 6.3 are not checked
-Liveness of rejected accesses      Too slow at this size (section 3.3)
-Hit lanes of a rejected LD         Decision 1 rejects them with the access,
-                                   while the Interface Specification section
-                                   4.2 serves them, so a resend carries every
-                                   lane
+Four or more warps, and three      The three-warp configuration is untimed with
+warps with timing                  one waiter record (section 3.2)
+Search of the next holder a cycle  The model picks the holder from the waiting
+ahead                              bits when the hold starts. The tag unit
+                                   searches a cycle earlier, so a warp that
+                                   starts waiting in that cycle can be passed
+                                   over by a warp after it in the turn order
+Other timings of the acceptance    The bounds are checked at read latencies of
+bounds                             1 and 2 cycles, a resend delay of 1 cycle,
+                                   every warp resending on time and the memory
+                                   request port always ready
+Acceptance in untimed runs         No property says that a rejected access is
+                                   accepted when memory or resends may wait
+                                   without limit (section 3.3)
+Lanes of a resend                  A resend carries exactly the rejected lanes,
+                                   so the requester's rule that a resend holds
+                                   no lane still owed is not checked
 Runs longer than four accesses     Cut for run time
 ================================== ==============================================
 
@@ -461,6 +584,82 @@ hold, and at most one cycle without a hold follows an expiry. With both rules
 the copy passes at that bound with 3,920,794 states in 79 s, and with either
 rule alone it fails.
 
+3.6 Acceptance bound
+--------------------
+
+The ``latency`` and ``one_waiter`` configurations fail the acceptance bound of
+the Interface Specification (section 6.3), and both failures are
+disagreements with it. In each, a resend of the holder is decided with a
+reject that is not a resource reject, ``REJECT_CLOSED`` or
+``REJECT_COMPLETE``. By section 6.2 that decision ends the hold and the holder
+stops waiting, so the kept resources are given up before the holder's lanes
+are accepted. ``B`` has no term for the wait that follows, and a larger hold
+limit does not help, since both configurations fail in the same way with
+``HOLD_LIMIT`` at 20. The tag unit ends the hold on the same decisions. Both
+cases are known failures of ``make model``.
+
+The first case is listed below, from the ``latency`` configuration (two
+warps, read latency 2, resend delay 1, ``HOLD_LIMIT`` 13, bound 16 cycles).
+W0 and W1 are the warps, X and Y lines, and cycles are counted from the start
+of W1's hold.
+
+====== =========================================================================
+Cycle  Event
+====== =========================================================================
+Before W1 loads X sector 0 and W0 loads both sectors of X, which takes both
+       waiter records. W1 then loads Y, is rejected (``REJECT_WAITER``), starts
+       waiting and holds.
+2, 4   W0 sends LD_BYPASS of Y. It is rejected (``REJECT_HELD``), since fewer
+       than two entries and waiters are free, and W0 starts waiting.
+3      W1's resend is rejected again (``REJECT_WAITER``).
+6      X's last replay retires its entry. Both entries, waiters and ways are
+       free.
+7      W0's resent LD_BYPASS is not held, since two of each are free. It takes
+       a closed entry for Y, and W0 stops waiting.
+8      W1's resend is rejected (``REJECT_CLOSED``). The hold ends and W1 stops
+       waiting.
+10     Y's fill is taken at C, two cycles after its read left.
+11, 14 W1's resends are rejected (``REJECT_CLOSED``).
+15     W0's replay retires Y's entry.
+16     W1's next resend is at T1. It is accepted in cycle 17, past the bound.
+====== =========================================================================
+
+The second case is listed below, from the ``one_waiter`` configuration (two
+warps, one waiter record, read latency 1, resend delay 1, ``HOLD_LIMIT`` 10,
+bound 13 cycles), with cycles counted from the start of W0's first hold.
+
+====== =========================================================================
+Cycle  Event
+====== =========================================================================
+Before W1 loads X sector 0, which takes the only waiter record. W0 loads both
+       sectors of X, is rejected (``REJECT_WAITER``), starts waiting and
+       holds.
+1      X's fill is taken at C.
+4      W0's resend is decided after the fill completed X's entry. Its sector 0
+       lanes are served and its sector 1 lanes are rejected
+       (``REJECT_COMPLETE``). The hold ends and W0 stops waiting.
+5      W1 loads Y (sent in cycle 3), is rejected (``REJECT_WAITER``) and
+       starts waiting.
+6      X's replay retires the entry and frees the record. W1 holds from cycle
+       7, as the next waiting warp.
+7      W0's resend of sector 1 would take the last record and is rejected
+       (``REJECT_HELD``). W0 starts waiting again.
+8      W1's resend takes Y's entry and the record, which ends W1's hold. W0
+       holds again from cycle 10.
+10, 13 W0's resends are rejected (``REJECT_WAITER``), since Y's waiter holds
+       the record. After cycle 13 W0's lanes are still not accepted.
+====== =========================================================================
+
+The ``timed`` configuration passes, with the holder accepted at the latest in
+cycle 15, exactly the bound. With a read latency of 2 the latest acceptance
+is in cycle 19 against a bound of 16, and with 3 in cycle 20 against 17 (hold
+limit 14).
+With the acceptance bound raised to 60 cycles, the ``latency`` and
+``one_waiter`` configurations pass every other check, the one-line bound
+included, so with two warps the holder that loses its hold still gets its
+next turn in time. With more warps it waits behind every other waiting warp
+again, and section 6.3 does not allow for that.
+
 4. Decisions
 ============
 
@@ -470,13 +669,16 @@ and the ones marked as new are not stated there.
 ==== ======================================================== =================
 No.  Decision                                                 Status
 ==== ======================================================== =================
-1    A rejected access rejects every lane of the access,      New
-     including lanes on valid sectors.
+1    A rejected LD serves its lanes on valid sectors, unless  Stated
+     its line's entry is closed, and its resend carries only
+     the rejected lanes. The message model, which does not
+     count lanes, rejects the whole access.
 2    An LD on a line whose entry is closed is rejected even   Stated
      when every needed sector is valid.
 3    An LD on a line whose open entry has every requested     New
      sector arrived is served if every needed sector is
-     valid and rejected otherwise.
+     valid. Otherwise its lanes on missing sectors are
+     rejected and the others served (decision 1).
 4    An allocating LD serves the lanes on valid sectors at    New
      once, and its waiter holds only the lanes on missing
      sectors, as for a merge. The read names only the
@@ -521,19 +723,31 @@ No.  Decision                                                 Status
 5. Results
 ==========
 
-Both models were run with ``run_models.sh`` on an eight-core machine shared
-with other jobs, with two checker threads. The results are listed below.
+Both models were run by ``make model`` with two checker threads, on an
+eight-core machine beside two layout flows, and the whole target took 7 min
+50 s with the issue engine's models. The one-thread times and peak memory
+come from separate runs of the same files with one thread, also beside the
+layout flows. A failing configuration stops at its first error, and the
+states it has explored by then vary with the threads. The results are listed
+below.
 
-=================== ============ ============ ========= ==========================
-Model               States       Rules fired  Run time  Result
-=================== ============ ============ ========= ==========================
-Message             95,451       343,813      9 s       No error, liveness proved
-Pipeline            4,724,083    10,101,100   110 s     No error, no deadlock
-=================== ============ ============ ========= ==========================
+======================== ============ ============ ======= ================== =================================
+Model                    States       Rules fired  Time    One thread         Result
+======================== ============ ============ ======= ================== =================================
+Message                  95,451       343,813      7 s                        No error, liveness proved
+Pipeline                 4,747,678    10,142,610   126 s   219 s, 311 MB      No error, no deadlock
+Pipeline ``timed``       202,330      338,241      7 s     13 s, 18 MB        No error, no deadlock
+Pipeline ``latency``     252,115      370,793      7 s     29 s, 484,394      Acceptance bound broken
+                                                           states             (section 3.6)
+Pipeline ``one_waiter``  130,274      190,106      4 s     13 s, 244,291      Acceptance bound broken
+                                                           states             (section 3.6)
+Pipeline ``three_warps`` 7,411,323    15,400,340   192 s   308 s, 542 MB      No error, no deadlock
+======================== ============ ============ ======= ================== =================================
 
-A copy of the pipeline model run with the same options used at most 287 MB.
-The pipeline runs with one rule changed listed below were made before the
-hold was added, and the hold's own are listed in section 3.
+Serving the hit lanes of rejected loads took the base configuration from
+4,724,083 to 4,747,678 states. The pipeline runs with one rule changed listed
+below were made before the hold was added, and the hold's own are listed in
+section 3.
 
 To show that the checks can fail, each model was also run with one rule
 changed. The runs are listed below. Every run that found an error stopped in
@@ -589,7 +803,9 @@ Three changes found nothing, and each says something about the rules:
 Each counterexample is listed below with the directed test that should
 reproduce it. Warps are W0 and W1, and X, Y and Z are lines of one set. The
 first comes from a rule that the plan left out, and the others from rules
-already stated.
+already stated. The last two are the acceptance-bound cases of
+section 3.6, and their tests are expected to fail against the Interface
+Specification as it stands.
 
 ==== ===================================================== ==========================================
 No.  Counterexample                                        Directed test
@@ -637,4 +853,15 @@ No.  Counterexample                                        Directed test
 11   An LD_BYPASS on a line with an open entry replaces    LD_BYPASS while an entry of its line is
      the entry's requested sectors, and a pending fill     open or closed. It is rejected.
      names a sector no longer requested.
+12   W1 holds for a load of Y. Once two entries are free,  Hold a warp on a full PRT for line Y,
+     W0's LD_BYPASS of Y takes a closed entry, and W1's    then send LD_BYPASS or ST to Y from
+     resend is rejected (``REJECT_CLOSED``), which ends    another warp as entries free. The time
+     the hold (section 3.6).                               until the holder's lanes are accepted
+                                                           is checked against the bound.
+13   W0 holds for a merge onto X. X's fill completes the   Hold a warp whose load needs a waiter on
+     entry, and W0's resend is rejected                    a line with its fill outstanding, return
+     (``REJECT_COMPLETE``), which ends the hold. W1 then   the fill, and let another warp miss on
+     takes the freed record (section 3.6).                 a second line. The time until the
+                                                           holder's lanes are accepted is checked
+                                                           against the bound.
 ==== ===================================================== ==========================================
