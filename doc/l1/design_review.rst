@@ -217,3 +217,18 @@ fail, and each of them is a directed test of its own.
        cycles already allowed for it.
      - Pipeline model (wait bound invariant), tag unit checker
        (``a_wait_bound``)
+   * - L1-PM-4
+     - W1 is rejected for the last waiter on line Y and holds. A second
+       entry frees, so W0's bypass load of Y is not held and closes a new
+       entry for Y. W1's resend is rejected with ``REJECT_CLOSED``, which is
+       not a resource reject, so the hold ends and W1 stops waiting. At a
+       read latency of 2 it is accepted in cycle 17 of the hold, past the
+       acceptance bound of 16. With one waiter record a ``REJECT_COMPLETE``
+       ends the hold in the same way.
+     - Medium
+     - Open. The specification's acceptance bound assumes that a holder
+       meets only resource rejects. Either the hold must last through
+       ``REJECT_CLOSED`` and ``REJECT_COMPLETE``, or the bound must count
+       the wait again after them. Listed in the README's known issues.
+     - Pipeline model (configurations ``latency`` and ``one_waiter`` of
+       ``make model``, both failing)

@@ -467,14 +467,23 @@ been run since.
   `k` times that for `k` lines. The longest waits measured were 1,710 cycles
   for 19 lines (`progress_flood`) and 1,018 cycles for one line
   (`progress_rotation`).
-- The L1 pipeline protocol model has the progress hold at two warps and a
-  hold limit of 2 cycles, in one set. It checks the hold's safety rules and the
-  wait bound of the specification, not that the holder's access is then
-  accepted (a liveness run did not finish), nor the turn order of three or more
-  warps, the holder's recorded set or the acceptance bound. Its first run with
-  the hold found the wait bound two cycles short, and the specification's bound
-  now counts the first hold's start as well. The model still rejects every
-  lane of a rejected load, where the block serves the hit lanes.
+- The L1 pipeline protocol model (`make model`, outside CI) fails the
+  specification's acceptance bound for a holder in two of its
+  configurations. A holder's resend that is rejected with `REJECT_CLOSED`
+  (a bypass load of another warp closed a new entry for its line) or
+  `REJECT_COMPLETE` (its entry completed) is not a resource reject, so the
+  hold ends and the warp stops waiting, and it was accepted after 17 cycles
+  where the bound gives 16 (`latency`), or not within the bound at all with
+  one waiter record (`one_waiter`). The specification keeps its bound, and
+  the fix, keeping the hold through those rejects or counting the wait again
+  after them, has not been made. The same rejects can send a warp behind
+  every other waiting warp again, so no starvation bound is shown for a warp
+  that meets them.
+- The pipeline model checks the hold's turn order at three warps only untimed
+  and with one waiter record, and the acceptance bounds only at read latencies
+  of 1 and 2 with every resend one cycle after its reject. Four or more warps
+  are not modelled, and the model picks the next holder when the hold starts,
+  where the tag unit searches one cycle earlier.
 - The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
   and their synthesis passes, but none has been placed and routed. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
