@@ -244,6 +244,16 @@ queued in reset in the first cycle after it. After the change,
 seeds included, as did the whole list of section 4.1. No run showed a wrong
 operand, a wrong writeback, a wrong PC or mask, a lost retire or a hang.
 
+A later soak ran 1,537 runs on the RTL of commit ``cbf29ec``, two at a time,
+on seeds from 1000 up, which no earlier soak used. ``straight``,
+``structured`` and ``smoke`` ran on 150 seeds each in mode m0, and
+``straight`` and ``structured`` once more in modes m1 to m11 on seeds 1150 to
+1205. Every other test of the list ran on seeds 1000 to 1004 in mode m0. The
+mode plusargs were written again from the table above. Every run passed, 767
+in the single variant and 770 in the dual variant. The ``perf`` runs among
+them measured 0.860 to 0.864 instructions per cycle in the single variant and
+1.686 to 1.695 in the dual variant.
+
 5. Protocol Models
 ==================
 
