@@ -360,6 +360,21 @@ package yws_l1_model_pkg;
       word.preload_cycle = last_request_cycle;
     endfunction
 
+    // A word read before anything was written to it in memory. A store to
+    // it may already be accepted with its write still on the way, so the
+    // default is learned as the first value and is not taken for a write by
+    // another agent.
+    function void mem_default(addr_t address, word_t value);
+      yws_l1_word word;
+      word = global_word(address);
+      if (!traffic || word.initial_open) begin
+        mem_preload(address, value);
+      end else if (!word.learned) begin
+        word.learned       = 1;
+        word.learned_value = value;
+      end
+    endfunction
+
     // A FENCE sent after a preload leaves only the preloaded value
     function void settle_preloads(longint fence_cycle);
       for (int index = preloaded.size() - 1; index >= 0; index--) begin

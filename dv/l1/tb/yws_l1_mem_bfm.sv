@@ -183,7 +183,10 @@ module yws_l1_mem_bfm
     for (int word = 0; word < NUM_BANKS; word++) begin
       address = base + addr_t'(4 * word);
       if (req.sectors[word/WORDS_PER_SECTOR]) begin
-        if (!backing.exists(address)) mem_preload(address, memory_default(address));
+        if (!backing.exists(address)) begin
+          backing[address] = memory_default(address);
+          if (model != null) model.mem_default(address, backing[address]);
+        end
         item.fill.data[word] = backing[address];
       end else begin
         item.fill.data[word] = $urandom();
