@@ -167,6 +167,19 @@ compared with the model at the end. The stress test (``random_stress``) draws
 new memory, writeback and accept timing, stalls, error rates and issue order
 at every phase and at random points inside it.
 
+The seeded tests are also soaked outside CI on seeds that the list does not
+use. The last soak ran on the RTL of commit ``cbf29ec``, two runs at a time.
+Each directed and rule test ran on seeds 101 to 105 at 32 and at 4 lanes
+(480 runs), ``random`` on 52 seeds and ``random_stress`` on 51 at 32 lanes,
+and each of them on 41 seeds at 4 lanes. One run failed, ``random_stress``
+at 4 lanes on seed 1029. A read was sent to memory just before a store's
+write to the same word, and the memory model reported the word's default
+value to the reference model as another agent's write, which a later FENCE
+made the only allowed value. The memory model now reports such a default as the
+word's first value. That run, the random lines of the list and eight new
+seeds then passed at both lane counts. The other runs were made before the
+fix, which makes the check stricter, and were not repeated.
+
 The performance tests run the workloads of the specification (section 11.2)
 and fail when a target of section 11.1 is missed: ``perf_hit``,
 ``perf_shared``, ``perf_conflict``, ``perf_latency`` and
