@@ -412,7 +412,7 @@ module tb_l1;
     void'($urandom(seed));
     read_plusargs();
     model = new();
-    $display("[0] test %s seed %0d, %0d lanes", test_name, seed, NUM_LANES);
+    $display("[0] test %s seed %0d, %s", test_name, seed, size_text());
     wait_cycles(pick_range(4, 8));
     reset_release();
     clear_counts();

@@ -39,6 +39,10 @@ package yws_l1_tb_pkg;
   localparam int ACCEPT_DELAY_MIN = 6;
   localparam int TAGS = 1 << TAG_W;
 
+  // The performance targets hold at the sizes of the specification only
+  localparam bit SPEC_SIZES = NUM_LANES == 32 && SETS == 64 && PRT_ENTRIES == 32 &&
+      WAITERS == 64 && MEM_DEPTH == 8 && FILL_DEPTH == 2;
+
   // ==========================================================================
   // Handles and run state
   // ==========================================================================
@@ -231,6 +235,11 @@ package yws_l1_tb_pkg;
     errors_seen++;
     $display("[%0d] ERROR %s", cycle, message);
     if (errors_seen >= error_limit) fail($sformatf("%0d errors", errors_seen));
+  endfunction
+
+  function automatic string size_text();
+    return $sformatf("%0d lanes, %0d sets, %0d PRT entries, %0d waiters, memory FIFO depth %0d",
+                     NUM_LANES, SETS, PRT_ENTRIES, WAITERS, MEM_DEPTH);
   endfunction
 
   function automatic bit chance(int percent);

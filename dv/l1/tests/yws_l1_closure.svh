@@ -39,7 +39,15 @@
   // fill waits out its limit and then takes a cycle alone. The last pass sends
   // its misses in bursts of four, so the fill buffer fills and ready drops.
   task automatic test_fill_pair_force();
-    localparam int HIT_LINES = 16;
+    // Every hit holds a memory slot from C, and below four slots the hits
+    // cannot go every cycle (two slots give one hit every other cycle). C
+    // then goes idle, each fill goes alone at once and the buffer never fills.
+    localparam bit BURST_FILLS_BUFFER = MEM_DEPTH >= 4;
+    // Hits and misses keep to sets of their own, so no miss evicts a line
+    // that the stream hits
+    localparam int HIT_LINES = SETS < 32 ? SETS / 2 : 16;
+    localparam int MISS_SETS = SETS < 32 ? SETS / 2 : 16;
+    localparam int MISS_WRAPS = 16 / MISS_SETS;
     localparam int HIT_WARPS = 40;
     localparam int ROUNDS = 6;
     localparam int MISS_WARPS = 4;
@@ -93,7 +101,8 @@
             if (pass < 2) miss_here = warp == (miss + 1) * HIT_WARPS / MISS_WARPS;
             else miss_here = warp == HIT_WARPS / 2;
             if (round >= ROUNDS / 2 || !miss_here) continue;
-            miss_line = line_base(HIT_LINES + misses % 16, 121 + 2 * pass + misses / 16);
+            miss_line = line_base(HIT_LINES + misses % MISS_SETS,
+                                  121 + 2 * MISS_WRAPS * pass + misses / MISS_SETS);
             preload_line(miss_line);
             req = spread_load(HIT_WARPS + 1 + miss, round, miss_line, NUM_BANKS - miss_words,
                               miss_words, round);
@@ -117,7 +126,11 @@
         error($sformatf("pass %0d: fills taken at %0d, after the access stream ended at %0d", pass,
                         fills_done, stream_end));
       end
-      if (pass == 2 && fill_waits == 0) error("set-up: fill buffer never full in the burst pass");
+      if (pass == 2 && fill_waits == 0) begin
+        if (BURST_FILLS_BUFFER) error("set-up: fill buffer never full in the burst pass");
+        else $display("[%0d] fill buffer full not expected at memory FIFO depth %0d", cycle,
+                      MEM_DEPTH);
+      end
 
       check_reg("MEM_READS", ADDR_MEM_READS, 32'(misses));
       check_reg("FILLS", ADDR_FILLS, 32'(misses));

@@ -9,8 +9,14 @@
   // Requests
   // ==========================================================================
 
+  // Tests name sets 0 to 63. With fewer sets the set number wraps and its
+  // upper part goes into the tag, so every set number keeps a line of its own.
+  localparam int SET_NAMES = 64;
+  localparam int SET_WRAPS = SETS < SET_NAMES ? SET_NAMES / SETS : 1;
+
   function automatic addr_t line_base(int set, int high);
-    return addr_t'((high << (SET_W + OFFSET_W)) | (set << OFFSET_W));
+    return addr_t'(((high * SET_WRAPS + set / SETS) << (SET_W + OFFSET_W)) |
+                   ((set % SETS) << OFFSET_W));
   endfunction
 
   function automatic word_t next_data();
@@ -612,12 +618,14 @@
   endtask
 
   task automatic test_reject_waiters();
+    localparam int ROUNDS = WAITERS / PRT_ENTRIES;
+    localparam int PROBE = ROUNDS;
     addr_t lines[$];
     knobs_directed();
     fill_hold = 1;
 
-    // An entry per line, then a merge on each
-    for (int warp = 0; warp < 2; warp++) begin
+    // An entry per line, then merges on each until every waiter is taken
+    for (int warp = 0; warp < ROUNDS; warp++) begin
       lines.delete();
       for (int entry = 0; entry < PRT_ENTRIES; entry++) begin
         lines.push_back(line_base(entry, 1) + 4 * warp);
@@ -631,8 +639,8 @@
     clear_counters();
     accept_log.delete();
 
-    issue(strided(2, 0, OPCODE_LD, line_base(0, 1) + 8, 4, lane_range(0, 0)));
-    expect_reject("waiters full", 2, 0, lane_range(0, 0));
+    issue(strided(PROBE, 0, OPCODE_LD, line_base(0, 1) + 4 * ROUNDS, 4, lane_range(0, 0)));
+    expect_reject("waiters full", PROBE, 0, lane_range(0, 0));
     wait_cycles(50);
     check_rejects(REJECT_WAITER, 1, '0);
 
@@ -1073,6 +1081,7 @@
     localparam int MERGER = 10;
     localparam int PROBE = 11;
     localparam int FREED = 8;
+    localparam int MERGED = FREED + (PRT_ENTRIES - FREED) / 2;
     localparam int PROBE_LINES = 7;
     localparam int SLOW = 1_000_000;
     accept_record_t record;
@@ -1108,7 +1117,7 @@
     // A miss in the holder's set and a merge on an open entry
     fill_hold_line[line_number(line_base(40, 92))] = '1;
     issue(strided(OTHER, 0, OPCODE_LD, line_base(40, 92), 4, '1));
-    issue(strided(MERGER, 0, OPCODE_LD, line_base(20, 90) + 4, 4, lane_range(0, 6)));
+    issue(strided(MERGER, 0, OPCODE_LD, line_base(MERGED, 90) + 4, 4, lane_range(0, 6)));
     wait_accept(OTHER, 0, DRAIN, record);
     if (record.accept.reject != '0) begin
       error($sformatf("miss of warp %0d with %0d entries free rejected %h while warp %0d holds",
@@ -1238,14 +1247,24 @@
     end
   endtask
 
+  localparam int FENCE_EARLY = 20;
+
+  // Line of each warp. When the cache holds fewer lines than warps, the
+  // warps behind the FENCE share lines among themselves, so the lines of
+  // the warps ahead of it stay warm and are not loaded again after it.
+  function automatic addr_t fence_line(int warp);
+    if (warp < FENCE_EARLY) return line_base(warp, 10);
+    return line_base(FENCE_EARLY + (warp - FENCE_EARLY) % (CACHE_ROWS - FENCE_EARLY), 10);
+  endfunction
+
   task automatic test_fence_writes();
-    localparam int EARLY = 20;
+    localparam int EARLY = FENCE_EARLY;
     addr_t   store_line;
     l1_req_t req;
     knobs_directed();
     store_line = line_base(1, 9);
-    for (int warp = 1; warp < NUM_WARPS; warp++) preload_line(line_base(warp, 10));
-    for (int warp = 1; warp < NUM_WARPS; warp++) warm_issue(warp, 7, line_base(warp, 10));
+    for (int warp = 1; warp < NUM_WARPS; warp++) preload_line(fence_line(warp));
+    for (int warp = 1; warp < NUM_WARPS; warp++) warm_issue(warp, 7, fence_line(warp));
     wait_idle(DRAIN);
     clear_counters();
     clear_counts();
@@ -1260,7 +1279,7 @@
       if (warp == EARLY) issue(new_request(0, 1, OPCODE_FENCE, '1));
       req = new_request(warp, 0, OPCODE_LD, '1);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        req.addr[lane] = line_base(warp, 10) + addr_t'(4 * ((lane * 5 + warp) % NUM_BANKS));
+        req.addr[lane] = fence_line(warp) + addr_t'(4 * ((lane * 5 + warp) % NUM_BANKS));
       end
       issue(req);
     end

@@ -477,9 +477,10 @@ localparam addr_t PERF_MISS_BASE = 32'h0400_0000;
 localparam int PERF_HIT_LINES = SETS;
 localparam int PERF_CONFLICT_UNITS = 32;
 
-// The targets are figures of a 32-lane block. At another lane count the
-// workloads run scaled and their figures are printed without a target.
-localparam bit PERF_TARGETS = NUM_LANES == 32;
+// The targets are figures of the block at the sizes of the specification.
+// At another lane count or size the workloads run scaled and their figures
+// are printed without a target.
+localparam bit PERF_TARGETS = SPEC_SIZES;
 
 function automatic void perf_quiet_knobs();
   mem_latency_min       = 20;
@@ -498,7 +499,7 @@ endfunction
 
 function automatic void perf_report(string name, real figure, real target);
   if (!PERF_TARGETS) begin
-    $display("PERF %s %0.3f at %0d lanes, no target", name, figure, NUM_LANES);
+    $display("PERF %s %0.3f at %s, no target", name, figure, size_text());
     return;
   end
   $display("PERF %s %0.3f target %0.2f", name, figure, target);
@@ -641,8 +642,8 @@ task automatic test_perf_conflict();
     end
   end
   if (PERF_TARGETS) $display("PERF perf_conflict %0d target %0d", exact, 2 * NUM_BANKS);
-  else $display("PERF perf_conflict %0d of %0d exact at %0d lanes, no target", exact, 2 * NUM_LANES,
-                NUM_LANES);
+  else $display("PERF perf_conflict %0d of %0d exact at %s, no target", exact, 2 * NUM_LANES,
+                size_text());
 endtask
 
 // Isolated hits from random warps, then a stream at one request every two
@@ -679,7 +680,7 @@ task automatic test_perf_latency();
            model.latency_count);
   if (model.latency_count == 0) error("no load written back");
   if (!PERF_TARGETS) begin
-    $display("PERF perf_latency %0d..%0d at %0d lanes, no target", low, high, NUM_LANES);
+    $display("PERF perf_latency %0d..%0d at %s, no target", low, high, size_text());
     return;
   end
   $display("PERF perf_latency %0d target %0d", high, PERF_LATENCY_STATED);

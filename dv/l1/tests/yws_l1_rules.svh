@@ -9,7 +9,9 @@
   localparam int ERROR_WARP = 9;
   localparam int ERROR_LANE = NUM_LANES > 3 ? 3 : NUM_LANES - 1;
   localparam int ERROR_ENTRY = 7;
-  localparam longint WRITE_LIMIT = 1015;
+  // The 10-bit write count stops giving slots MEM_DEPTH below its top, 1,015
+  // at the default depth
+  localparam longint WRITE_LIMIT = 1023 - longint'(MEM_DEPTH);
   localparam longint WRITE_SLACK = longint'(MEM_DEPTH);
 
   int    error_tag = 0;
@@ -373,8 +375,8 @@
   // Unacknowledged write limit
   // ==========================================================================
 
-  // With no acknowledgement, stores stop once 1,016 writes are outstanding,
-  // and a FENCE behind them waits for every acknowledgement
+  // With no acknowledgement, stores stop once the write limit is passed, and
+  // a FENCE behind them waits for every acknowledgement
   task automatic test_write_ack_limit();
     localparam int STORES = 1100;
     l1_req_t req;
