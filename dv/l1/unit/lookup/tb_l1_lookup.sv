@@ -504,16 +504,19 @@ module tb_l1_lookup;
     expect_reject(REJECT_HELD);
   endtask
 
+  // Every waiter taken on half the entries, so a new line still finds an
+  // entry and is refused for its waiter
   task automatic test_reject_waiters();
+    localparam int LINES = PRT_ENTRIES / 2;
     begin_test("reject_waiters");
     latency_min = 400;
     latency_max = 400;
-    for (int k = 0; k < 16; k++) begin
-      for (int w = 0; w < 4; w++)
+    for (int k = 0; k < LINES; k++) begin
+      for (int w = 0; w < WAITERS / LINES; w++)
       send(stimulus::scattered(OP_LD, w, stimulus::make_line(k, 'h50), 4'b0100));
     end
-    send(stimulus::scattered(OP_LD, 4, stimulus::make_line(3, 'h50), 4'b0100));
-    send(stimulus::scattered(OP_LD, 4, stimulus::make_line(30, 'h50), 4'b0100));
+    send(stimulus::scattered(OP_LD, WAITERS / LINES, stimulus::make_line(3, 'h50), 4'b0100));
+    send(stimulus::scattered(OP_LD, WAITERS / LINES, stimulus::make_line(30, 'h50), 4'b0100));
     drain();
     expect_reject(REJECT_WAITER, 2);
   endtask
@@ -761,20 +764,23 @@ module tb_l1_lookup;
   task automatic test_hold_keeps_one();
     begin_test("hold_keeps_one");
 
-    // Entries: warp 32 is rejected with the table full, others then take
-    // every entry but the last
+    // Entries: the warp after the last entry is rejected with the table
+    // full and holds, others then take every entry but the last
     latency_min = 100;
     latency_max = 100;
-    for (int k = 0; k < 40; k++)
+    for (int k = 0; k < PRT_ENTRIES + 8; k++)
       send(stimulus::coalesced(OP_LD, k, stimulus::make_line(k, 'h500), 4'b0001));
     settle();
     wait_cycles(140);
-    for (int k = 0; k < 34; k++)
-      send(stimulus::coalesced(OP_LD, k < 32 ? k : k + 8, stimulus::make_line(k, 'h501), 4'b0001));
-    send(stimulus::coalesced(OP_LD, 32, stimulus::make_line(32, 'h500), 4'b0001));
+    for (int k = 0; k < PRT_ENTRIES + 2; k++) begin
+      send(stimulus::coalesced(OP_LD, k < PRT_ENTRIES ? k : k + 8, stimulus::make_line(k, 'h501),
+                               4'b0001));
+    end
+    send(stimulus::coalesced(OP_LD, PRT_ENTRIES, stimulus::make_line(PRT_ENTRIES, 'h500),
+                             4'b0001));
     drain();
     expect_reject(REJECT_ENTRY);
-    expect_seen(SEEN_OTHER_ALLOC_IN_HOLD, 31);
+    expect_seen(SEEN_OTHER_ALLOC_IN_HOLD, PRT_ENTRIES - 1);
     expect_seen(SEEN_HOLD_KEPT_ENTRY);
     expect_seen(SEEN_HOLD_END);
     expect_seen(SEEN_HOLD_PASS);
@@ -836,7 +842,7 @@ module tb_l1_lookup;
     begin_test("hold_rotation");
 
     // Set 7 reserved for longer than the whole test, every other entry for
-    // 200 cycles
+    // 200 cycles in the other sets
     latency_min = 20000;
     latency_max = 20000;
     for (int k = 0; k < WAYS; k++)
@@ -844,8 +850,10 @@ module tb_l1_lookup;
     settle();
     latency_min = 200;
     latency_max = 200;
-    for (int k = 0; k < PRT_ENTRIES - WAYS; k++)
-      send(stimulus::coalesced(OP_LD, 24 + k % 24, stimulus::make_line(8 + k, 'h541), 4'b0001));
+    for (int k = 0; k < PRT_ENTRIES - WAYS; k++) begin
+      send(stimulus::coalesced(OP_LD, 24 + k % 24, stimulus::make_line(
+           8 + k / (SETS - 1) * SETS + k % (SETS - 1), 'h541), 4'b0001));
+    end
     settle();
 
     // Warp 3 holds, and 9, 1 and 5 wait behind it with REJECT_HELD

@@ -78,9 +78,13 @@ package tb_l1_lookup_model;
   // simulator keeps one copy of each instead of one per call.
   class stimulus;
 
-
+    // Tests name sets 0 to 63. With fewer sets the set number wraps and its
+    // upper part goes into the tag, so every set number keeps a line of its
+    // own.
     static function line_t make_line(int set, int tag_bits);
-      return {tag_bits_t'(tag_bits), set_t'(set)};
+      int wraps;
+      wraps = SETS < 64 ? 64 / SETS : 1;
+      return {tag_bits_t'(tag_bits * wraps + set / SETS), set_t'(set % SETS)};
     endfunction
 
     static function l1_access_t global_access(op_e op, int warp, line_t line, lane_mask_t mask,
@@ -108,13 +112,16 @@ package tb_l1_lookup_model;
       return access;
     endfunction
 
-    // Lane l on word l, every lane whose word is in the sectors
+    // Lanes spread evenly over the line's words (lane l on word l at 32
+    // lanes), every lane whose word is in the sectors
     static function l1_access_t coalesced(op_e op, int warp, line_t line, sector_mask_t sectors);
       lane_mask_t mask;
       lane_bank_t bank;
+      int         step;
+      step = NUM_LANES < NUM_BANKS ? NUM_BANKS / NUM_LANES : 1;
       for (int l = 0; l < NUM_LANES; l++) begin
-        bank[l] = bank_t'(l % NUM_BANKS);
-        mask[l] = sectors[(l%NUM_BANKS)/WORDS_PER_SECTOR];
+        bank[l] = bank_t'((l * step) % NUM_BANKS);
+        mask[l] = sectors[int'(bank[l]) / WORDS_PER_SECTOR];
       end
       return global_access(op, warp, line, mask, bank);
     endfunction
