@@ -8,9 +8,18 @@ module tb_l1_mem
 
   localparam longint WATCHDOG = 1000000;
   localparam int DRAIN_LIMIT = 20000;
-  localparam int WRITE_LIMIT = 1015;
+  // The 10-bit write count stops giving slots MEM_DEPTH below its top, 1,015
+  // at the default depth
   localparam int WRITES_MAX = 1023;
+  localparam int WRITE_LIMIT = WRITES_MAX - MEM_DEPTH;
   localparam int PIPE_DELAY = 3;
+
+  // A request counts against the slots from its take until the cycle after
+  // its pop, so a port that is always ready passes one request per cycle
+  // only with this many FIFO entries, and MEM_DEPTH per this many cycles
+  // below it
+  localparam int SLOT_CYCLES = PIPE_DELAY + 2;
+  localparam int SLOTS_BUSY = MEM_DEPTH < SLOT_CYCLES ? MEM_DEPTH : SLOT_CYCLES;
   localparam int LATENCY_MAX = 4;
   localparam int LINE_POOL = 16;
   localparam int MAX_ERRORS = 20;
@@ -137,6 +146,7 @@ module tb_l1_mem
   l1_fill_t    stray_fills            [      $];
   logic        stray_acks             [      $];
   bit          fill_offered;
+  bit          fill_stray;
   l1_fill_t    fill_current;
   int          stall_left;
 
@@ -265,19 +275,70 @@ module tb_l1_mem
     return words;
   endfunction
 
-  // Fields a request's kind leaves undefined carry random bits
+  // Sectors of the reads of one entry from their slot take to their fill,
+  // all four while a stray fill names the entry. The lookup never sends a
+  // read of a sector its entry has open, and a stray fill must not be taken
+  // for the fill of a read.
+  function automatic sector_mask_t open_sectors(int id);
+    sector_mask_t sectors;
+    sectors = '0;
+    foreach (flight[i]) begin
+      if (flight[i].outcome == OUTCOME_READ && int'(flight[i].req.id) == id) begin
+        sectors |= flight[i].req.sectors;
+      end
+    end
+    foreach (fifo_model[i]) begin
+      if (!fifo_model[i].write && int'(fifo_model[i].id) == id) sectors |= fifo_model[i].sectors;
+    end
+    foreach (reads_waiting[i]) begin
+      if (int'(reads_waiting[i].fill.id) == id) sectors |= reads_waiting[i].fill.sectors;
+    end
+    foreach (stray_fills[i]) begin
+      if (int'(stray_fills[i].id) == id) sectors = '1;
+    end
+    if (fill_offered && int'(fill_current.id) == id) begin
+      sectors |= fill_stray ? sector_mask_t'('1) : fill_current.sectors;
+    end
+    return sectors;
+  endfunction
+
+  // Entry of a stray fill, one with no read open, or -1
+  function automatic int stray_id();
+    int first;
+    first = int'(entry_t'($urandom));
+    for (int k = 0; k < PRT_ENTRIES; k++) begin
+      if (open_sectors((first + k) % PRT_ENTRIES) == '0) return (first + k) % PRT_ENTRIES;
+    end
+    return -1;
+  endfunction
+
+  // Fields a request's kind leaves undefined carry random bits. A read takes
+  // random sectors of a random entry, apart from the entry's open reads.
   function automatic l1_mem_req_t make_request(bit write);
     l1_mem_req_t req;
+    int          first;
     req       = l1_mem_req_t'({$bits(l1_mem_req_t) / 32 + 1{$urandom}});
     req.write = write;
     req.line  = random_line();
     if (write) begin
       req.words = random_words();
       req.data  = random_line_data();
-    end else begin
+      return req;
+    end
+    for (int draw = 0; draw < 4 * PRT_ENTRIES; draw++) begin
       req.sectors = random_sectors();
       req.id      = entry_t'($urandom);
+      if ((open_sectors(int'(req.id)) & req.sectors) == '0) return req;
     end
+
+    // A crowded table takes the first free sector found
+    first = $urandom_range(PRT_ENTRIES - 1);
+    for (int k = 0; k < PRT_ENTRIES * SECTORS; k++) begin
+      req.id      = entry_t'((first + k / SECTORS) % PRT_ENTRIES);
+      req.sectors = sector_mask_t'(1) << (k % SECTORS);
+      if ((open_sectors(int'(req.id)) & req.sectors) == '0) return req;
+    end
+    fail("no entry has a sector free for a read");
     return req;
   endfunction
 
@@ -428,10 +489,13 @@ module tb_l1_mem
 
   // A fill stays offered with its record unchanged until it is taken
   function automatic void drive_fill();
+    int stray;
     if (!fill_offered && !fill_hold) begin
+      fill_stray = 1'b0;
       if (stray_fills.size() != 0) begin
         fill_current = stray_fills.pop_front();
         fill_offered = 1'b1;
+        fill_stray   = 1'b1;
       end else if (chance(fill_percent)) begin
         int due_index = -1;
         int due_count = 0;
@@ -454,11 +518,15 @@ module tb_l1_mem
       end
       if (!fill_offered && stray_fill_permille > 0 && $urandom_range(999) < stray_fill_permille)
       begin
-        fill_current.id      = entry_t'($urandom);
-        fill_current.sectors = random_sectors();
-        fill_current.error   = chance(20);
-        fill_current.data    = random_line_data();
-        fill_offered         = 1'b1;
+        stray = stray_id();
+        if (stray >= 0) begin
+          fill_current.id      = entry_t'(stray);
+          fill_current.sectors = random_sectors();
+          fill_current.error   = chance(20);
+          fill_current.data    = random_line_data();
+          fill_offered         = 1'b1;
+          fill_stray           = 1'b1;
+        end
       end
     end
     mem_l1_fill_valid_m = fill_offered;
@@ -983,15 +1051,16 @@ module tb_l1_mem
       fail($sformatf("fifo full: %0d requests drained in %0d cycles", MEM_DEPTH, cycle - start));
     end
 
-    // Push and pop in one cycle, one request per cycle
+    // Push and pop in one cycle, one request per cycle when the slots allow
     pushes_before  = pushes_read + pushes_write;
     take_percent   = 100;
     read_percent   = 60;
     write_percent  = 40;
     traffic_enable = 1'b1;
     run(200);
-    if (pushes_read + pushes_write - pushes_before < 190) begin
-      fail("fifo empty: back-to-back traffic stalled");
+    if (pushes_read + pushes_write - pushes_before < 190 * SLOTS_BUSY / SLOT_CYCLES) begin
+      fail($sformatf("fifo empty: back-to-back traffic stalled, %0d pushes in 200 cycles",
+                     pushes_read + pushes_write - pushes_before));
     end
     drain("fifo full and empty");
     $display("fifo full and empty: held full for %0d cycles, drained one per cycle",
@@ -1032,8 +1101,8 @@ module tb_l1_mem
     $display("slot limits: %0d cycles refused with every slot claimed", refused_full - refused_before);
   endtask
 
-  // Writes up to the limit with acknowledgements held, then eight more
-  // reserved at the limit itself, then released
+  // Writes up to the limit with acknowledgements held, then one more per
+  // FIFO entry reserved at the limit itself, then released
   task automatic test_write_limit();
     int refused_before;
     set_defaults();
@@ -1142,6 +1211,7 @@ module tb_l1_mem
   task automatic test_memory_errors();
     l1_fill_t fill;
     int       with_ack_before;
+    int       stray;
     set_defaults();
     fill_error_percent = 100;
     ack_error_percent  = 100;
@@ -1164,7 +1234,9 @@ module tb_l1_mem
     // Strays with the error bit clear, then set, and a fill for no read
     stray_acks.push_back(1'b0);
     stray_acks.push_back(1'b1);
-    fill.id      = entry_t'($urandom);
+    stray = stray_id();
+    if (stray < 0) fail("memory errors: no entry free for a stray fill");
+    fill.id      = entry_t'(stray);
     fill.sectors = 4'b0110;
     fill.error   = 1'b1;
     fill.data    = random_line_data();
