@@ -50,7 +50,7 @@ CFLAGS_UNIT  := -CFLAGS -O0
 # functions and setup code is built at -O0
 CFLAGS_TOP   := --output-split-cfuncs 2000
 
-.PHONY: all lint elab test unit top l1-lanes model synth mutants mutants-check formal clean help
+.PHONY: all lint elab test unit top l1-lanes l1-reduced model synth mutants mutants-check formal clean help
 all: lint test elab
 
 help:
@@ -130,9 +130,9 @@ TOP_RUNS     := $(BUILD)/top/runs.done
 L1_TOP_RUNS  := $(BUILD)/l1/top/runs.done
 
 # Top-level builds take longest, so they are started first
-test: $(L1_TOP_RUNS) $(TOP_RUNS) $(UNIT_RESULTS) $(L1_UNIT_RESULTS) l1-lanes
+test: $(L1_TOP_RUNS) $(TOP_RUNS) $(UNIT_RESULTS) $(L1_UNIT_RESULTS) l1-lanes l1-reduced
 	dv/tools/regress summary $(BUILD) dv/tests/tests.list $(BUILD)/l1 dv/l1/tests/tests.list \
-	  $(L1_LANES_DIR)/l1 dv/l1/tests/tests.list
+	  $(L1_LANES_DIR)/l1 dv/l1/tests/tests.list $(L1_REDUCED_DIR)/l1 dv/l1/tests/tests.list
 
 # The L1 list runs a second time at the lane count of the L1 unit layouts,
 # in a build folder of its own, which make coverage does not read
@@ -140,6 +140,25 @@ L1_LANES_DIR  = $(BUILD)/l1_lanes$(PNR_L1_LANES)
 
 l1-lanes:
 	+$(MAKE) BUILD=$(L1_LANES_DIR) L1_LANES=$(PNR_L1_LANES) $(L1_LANES_DIR)/l1/top/runs.done
+
+# The L1 list, the lookup and the memory interface run a third time at the
+# lane count and the sizes of the L1 unit layouts, which are read from the
+# flow configuration so that the two cannot drift apart
+L1_REDUCED_DIR     = $(BUILD)/l1_reduced
+L1_REDUCED_UNITS  := lookup mem
+PNR_L1_SETS        := $(shell sed -n 's/^YWS_L1_SETS_lookup *= *//p' syn/config.mk)
+PNR_L1_PRT_ENTRIES := $(shell sed -n 's/^YWS_L1_PRT_ENTRIES_lookup *= *//p' syn/config.mk)
+PNR_L1_MEM_DEPTH   := $(shell sed -n 's/^YWS_L1_MEM_DEPTH_mem *= *//p' syn/config.mk)
+
+l1-reduced:
+	@if [[ -z "$(PNR_L1_SETS)" || -z "$(PNR_L1_PRT_ENTRIES)" || -z "$(PNR_L1_MEM_DEPTH)" ]]; then \
+	  echo "l1-reduced: layout sizes of the lookup and memory interface not found in syn/config.mk" >&2; \
+	  exit 1; \
+	fi
+	+$(MAKE) BUILD=$(L1_REDUCED_DIR) L1_LANES=$(PNR_L1_LANES) L1_SETS=$(PNR_L1_SETS) \
+	  L1_PRT_ENTRIES=$(PNR_L1_PRT_ENTRIES) L1_MEM_DEPTH=$(PNR_L1_MEM_DEPTH) \
+	  $(L1_REDUCED_DIR)/l1/top/runs.done \
+	  $(addprefix $(L1_REDUCED_DIR)/l1/unit/,$(addsuffix /result,$(L1_REDUCED_UNITS)))
 
 $(TOP_RUNS): $(TOP_BINS) dv/tests/tests.list dv/tools/regress
 	@rm -f $(BUILD)/top/*/*.result $(BUILD)/top/*/*.dat
@@ -188,7 +207,7 @@ L1_UNIT_SRC  := $(wildcard dv/l1/unit/*/*.sv)
 $(BUILD)/l1/unit/%/result: dv/l1/unit/%/tb.f $(L1_SRC) $(L1_CHK_SRC) $(L1_UNIT_SRC) $(COV_CONFIG)
 	@mkdir -p $(@D)
 	@rm -f $@ $(@D)/coverage.dat
-	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT) -Mdir $(@D)/obj -f $< \
+	+@if $(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_UNIT)$(L1_LANES_FLAG)$(L1_SIZE_FLAG) -Mdir $(@D)/obj -f $< \
 	     --top-module tb_l1_$* > $(@D)/build.log 2>&1 \
 	   && $(MAKE) -C $(@D)/obj -f Vtb_l1_$*.mk >> $(@D)/build.log 2>&1; then \
 	   $(@D)/obj/Vtb_l1_$* +verilator+seed+1 +verilator+rand+reset+2 \
@@ -220,9 +239,19 @@ CFLAGS_L1_TOP := -CFLAGS -O0 --output-split-cfuncs 500
 L1_LANES      ?= 32
 L1_LANES_FLAG := $(if $(filter-out 32,$(L1_LANES)), -DYWS_NUM_LANES=$(L1_LANES))
 
+# The set count, the PRT entries and the memory request FIFO depth can be
+# changed in the same way, for the top and the L1 unit testbenches. An empty
+# value keeps the package default and the build command.
+L1_SETS        ?=
+L1_PRT_ENTRIES ?=
+L1_MEM_DEPTH   ?=
+L1_SIZE_FLAG   := $(if $(L1_SETS), -DYWS_L1_SETS=$(L1_SETS))
+L1_SIZE_FLAG   := $(L1_SIZE_FLAG)$(if $(L1_PRT_ENTRIES), -DYWS_L1_PRT_ENTRIES=$(L1_PRT_ENTRIES))
+L1_SIZE_FLAG   := $(L1_SIZE_FLAG)$(if $(L1_MEM_DEPTH), -DYWS_L1_MEM_DEPTH=$(L1_MEM_DEPTH))
+
 $(L1_TOP_BIN): $(L1_SRC) $(L1_CHK_SRC) $(L1_TB_SRC) $(L1_F) $(L1_CHK_F) $(L1_TB_F) $(COV_CONFIG)
 	@mkdir -p $(BUILD)/l1/top/l1
-	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_L1_TOP)$(L1_LANES_FLAG) -Mdir $(@D) \
+	$(VERILATOR) --main --exe $(VFLAGS_SIM) $(COV_FLAGS) $(CFLAGS_L1_TOP)$(L1_LANES_FLAG)$(L1_SIZE_FLAG) -Mdir $(@D) \
 	  -f $(L1_F) -f $(L1_CHK_F) -f $(L1_TB_F) --top-module tb_l1 \
 	  > $(BUILD)/l1/top/l1/build.log 2>&1 || (tail -40 $(BUILD)/l1/top/l1/build.log; false)
 	+$(MAKE) -C $(@D) -f Vtb_l1.mk >> $(BUILD)/l1/top/l1/build.log 2>&1 \
