@@ -8,8 +8,8 @@ Yucay-WS L1 Verification Plan
 1.1 Models
 ----------
 
-The top-level testbench ``tb_l1`` instantiates ``yws_l1`` at 32 lanes and
-drives every port from a bus-functional model written as a module with
+The top-level testbench ``tb_l1`` instantiates ``yws_l1`` at the sizes of
+its build (section 3.5) and drives every port from a bus-functional model written as a module with
 tasks. The models share the block's reset, so a reset drops every transfer
 in flight on either side, as the Yucay-WS L1 Interface Specification
 (section 10) requires. The models are listed below.
@@ -209,6 +209,34 @@ Test                       Content
 ``shared_conflict_random`` Every conflict degree from 1 to 32, store and load, on random banks, rows, windows and offsets, each in exactly N passes
 ``error_clear_sources``    Errors of all three sources swept across an ``ERROR_CLEAR``, with every error either logged after the clear or cleared
 ========================== ===================================================================================
+
+3.5 Sizes
+---------
+
+``make test`` runs the list three times, each build in a folder of its own,
+at the sizes below. The third run takes the lane count, the set count, the
+PRT entries and the memory request FIFO depth of the L1 unit layouts from the
+flow configuration, and the lookup and memory-interface unit testbenches run
+at those sizes with it (``make l1-reduced``). Only the first run is merged
+into coverage (section 5).
+
+============ ===== ==== =========== ======= =========== ================
+Run          Lanes Sets PRT entries Waiters Memory FIFO Build folder
+============ ===== ==== =========== ======= =========== ================
+Default      32    64   32          64      8           ``l1``
+Layout lanes 4     64   32          64      8           ``l1_lanes4``
+Layout sizes 4     8    16          64      2           ``l1_reduced``
+============ ===== ==== =========== ======= =========== ================
+
+The tests take every figure that depends on these sizes from ``yws_l1_pkg``.
+Tests name sets 0 to 63, and with fewer sets the upper part of a set number
+goes into the tag, so each set number keeps a line of its own. New memory
+slots are refused while more than 1,023 less ``MEM_DEPTH`` writes are
+unacknowledged, which is 1,015 at the default depth and 1,021 at a depth of
+2. Away from the default sizes the performance tests print their figures
+without a target. Every global hit holds a memory slot from C, and two slots
+give one hit every other cycle, so below four slots ``fill_pair_force`` does
+not expect the fill buffer to fill in its burst pass.
 
 4. Assertions
 =============
