@@ -150,6 +150,17 @@ module tb_l1_mem
   l1_fill_t    fill_current;
   int          stall_left;
 
+  // Sectors of each entry's reads from their slot take to their fill, and
+  // the stray fills naming each entry. The lookup never sends a read of a
+  // sector its entry has open, and a stray fill must never be taken for the
+  // fill of a read, so reads and strays keep to entries of their own.
+  sector_mask_t read_open             [PRT_ENTRIES];
+  int          stray_named            [PRT_ENTRIES];
+
+  // Loops over the entries run to a variable, because the simulator copies
+  // a loop with a constant bound, unrolled, into every caller of step
+  int          entry_count = PRT_ENTRIES;
+
   // ==========================================================================
   // Coalescer and lookup side
   // ==========================================================================
@@ -275,45 +286,31 @@ module tb_l1_mem
     return words;
   endfunction
 
-  // Sectors of the reads of one entry from their slot take to their fill,
-  // all four while a stray fill names the entry. The lookup never sends a
-  // read of a sector its entry has open, and a stray fill must not be taken
-  // for the fill of a read.
-  function automatic sector_mask_t open_sectors(int id);
-    sector_mask_t sectors;
-    sectors = '0;
-    foreach (flight[i]) begin
-      if (flight[i].outcome == OUTCOME_READ && int'(flight[i].req.id) == id) begin
-        sectors |= flight[i].req.sectors;
-      end
-    end
-    foreach (fifo_model[i]) begin
-      if (!fifo_model[i].write && int'(fifo_model[i].id) == id) sectors |= fifo_model[i].sectors;
-    end
-    foreach (reads_waiting[i]) begin
-      if (int'(reads_waiting[i].fill.id) == id) sectors |= reads_waiting[i].fill.sectors;
-    end
-    foreach (stray_fills[i]) begin
-      if (int'(stray_fills[i].id) == id) sectors = '1;
-    end
-    if (fill_offered && int'(fill_current.id) == id) begin
-      sectors |= fill_stray ? sector_mask_t'('1) : fill_current.sectors;
-    end
-    return sectors;
+  // A read may take sectors of an entry that has none of them open and is
+  // named by no stray fill
+  function automatic bit read_free(int id, sector_mask_t sectors);
+    return (read_open[id] & sectors) == '0 && stray_named[id] == 0;
+  endfunction
+
+  function automatic void push_stray(l1_fill_t fill);
+    stray_named[fill.id]++;
+    stray_fills.push_back(fill);
   endfunction
 
   // Entry of a stray fill, one with no read open, or -1
   function automatic int stray_id();
     int first;
     first = int'(entry_t'($urandom));
-    for (int k = 0; k < PRT_ENTRIES; k++) begin
-      if (open_sectors((first + k) % PRT_ENTRIES) == '0) return (first + k) % PRT_ENTRIES;
+    for (int step = 0; step < entry_count; step++) begin
+      if (read_open[(first + step) % PRT_ENTRIES] == '0) return (first + step) % PRT_ENTRIES;
     end
     return -1;
   endfunction
 
   // Fields a request's kind leaves undefined carry random bits. A read takes
-  // random sectors of a random entry, apart from the entry's open reads.
+  // random sectors of a random entry. When that entry is not free for them,
+  // the read goes to the next entry that is, else to the next entry with a
+  // free sector, and takes its free sectors.
   function automatic l1_mem_req_t make_request(bit write);
     l1_mem_req_t req;
     int          first;
@@ -325,18 +322,21 @@ module tb_l1_mem
       req.data  = random_line_data();
       return req;
     end
-    for (int draw = 0; draw < 4 * PRT_ENTRIES; draw++) begin
-      req.sectors = random_sectors();
-      req.id      = entry_t'($urandom);
-      if ((open_sectors(int'(req.id)) & req.sectors) == '0) return req;
-    end
+    req.sectors = random_sectors();
+    req.id      = entry_t'($urandom);
+    if (read_free(int'(req.id), req.sectors)) return req;
 
-    // A crowded table takes the first free sector found
-    first = $urandom_range(PRT_ENTRIES - 1);
-    for (int k = 0; k < PRT_ENTRIES * SECTORS; k++) begin
-      req.id      = entry_t'((first + k / SECTORS) % PRT_ENTRIES);
-      req.sectors = sector_mask_t'(1) << (k % SECTORS);
-      if ((open_sectors(int'(req.id)) & req.sectors) == '0) return req;
+    first = int'(req.id);
+    for (int step = 1; step < entry_count; step++) begin
+      if (read_free((first + step) % PRT_ENTRIES, req.sectors)) begin
+        req.id = entry_t'((first + step) % PRT_ENTRIES);
+        return req;
+      end
+    end
+    for (int step = 0; step < entry_count; step++) begin
+      req.id      = entry_t'((first + step) % PRT_ENTRIES);
+      req.sectors = ~read_open[req.id];
+      if (req.sectors != '0 && read_free(int'(req.id), req.sectors)) return req;
     end
     fail("no entry has a sector free for a read");
     return req;
@@ -394,6 +394,10 @@ module tb_l1_mem
 
   // Everything in flight on either side is dropped by a reset
   function automatic void clear_model();
+    foreach (read_open[id]) begin
+      read_open[id]   = '0;
+      stray_named[id] = 0;
+    end
     fifo_model.delete();
     flight.delete();
     fill_model.delete();
@@ -526,6 +530,7 @@ module tb_l1_mem
           fill_current.data    = random_line_data();
           fill_offered         = 1'b1;
           fill_stray           = 1'b1;
+          stray_named[stray]++;
         end
       end
     end
@@ -602,6 +607,7 @@ module tb_l1_mem
     flight_t item;
     item.outcome = outcome;
     item.req     = make_request(outcome == OUTCOME_WRITE);
+    if (outcome == OUTCOME_READ) read_open[item.req.id] |= item.req.sectors;
     item.due     = cycle + longint'(delay);
     if (item.due <= last_due) item.due = last_due + 1;
     last_due = item.due;
@@ -853,6 +859,8 @@ module tb_l1_mem
       if (fill_model.size() == 0) new_head_target();
       fill_model.push_back(fill_current);
       fill_offered = 1'b0;
+      if (fill_stray) stray_named[fill_current.id]--;
+      else read_open[fill_current.id] &= ~fill_current.sectors;
       fills_in++;
       if (fill_current.error) fills_with_error++;
       if (l1_mem_req_valid_m === 1'b1 && !mem_l1_req_ready_m) fills_during_stall++;
@@ -997,7 +1005,7 @@ module tb_l1_mem
     fill.sectors = 4'b1001;
     fill.error   = 1'b0;
     fill.data    = random_line_data();
-    stray_fills.push_back(fill);
+    push_stray(fill);
     stray_acks.push_back(1'b0);
     step();
     if (!(mem_l1_fill_valid_m && l1_mem_fill_ready_m)) fail("fill not taken in the first cycle");
@@ -1240,7 +1248,7 @@ module tb_l1_mem
     fill.sectors = 4'b0110;
     fill.error   = 1'b1;
     fill.data    = random_line_data();
-    stray_fills.push_back(fill);
+    push_stray(fill);
     drain("stray acknowledgements");
     $display("memory errors: %0d fill errors, %0d acknowledge errors, %0d strays", fills_with_error,
              acks_with_error, acks_stray);
@@ -1269,7 +1277,7 @@ module tb_l1_mem
       fill.sectors = random_sectors();
       fill.error   = 1'b0;
       fill.data    = random_line_data();
-      stray_fills.push_back(fill);
+      push_stray(fill);
       ready_hold = 1'b0;
       run(pick(200, 600));
       drain("reset mid");
