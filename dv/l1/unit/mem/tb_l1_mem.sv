@@ -8,9 +8,18 @@ module tb_l1_mem
 
   localparam longint WATCHDOG = 1000000;
   localparam int DRAIN_LIMIT = 20000;
-  localparam int WRITE_LIMIT = 1015;
+  // The 10-bit write count stops giving slots MEM_DEPTH below its top, 1,015
+  // at the default depth
   localparam int WRITES_MAX = 1023;
+  localparam int WRITE_LIMIT = WRITES_MAX - MEM_DEPTH;
   localparam int PIPE_DELAY = 3;
+
+  // A request counts against the slots from its take until the cycle after
+  // its pop, so a port that is always ready passes one request per cycle
+  // only with this many FIFO entries, and MEM_DEPTH per this many cycles
+  // below it
+  localparam int SLOT_CYCLES = PIPE_DELAY + 2;
+  localparam int SLOTS_BUSY = MEM_DEPTH < SLOT_CYCLES ? MEM_DEPTH : SLOT_CYCLES;
   localparam int LATENCY_MAX = 4;
   localparam int LINE_POOL = 16;
   localparam int MAX_ERRORS = 20;
@@ -137,13 +146,20 @@ module tb_l1_mem
   l1_fill_t    stray_fills            [      $];
   logic        stray_acks             [      $];
   bit          fill_offered;
+  bit          fill_stray;
   l1_fill_t    fill_current;
-  bit          fill_from_read;
-
-  // Reads of one entry ask for sectors apart until their fill is taken, as
-  // the PRT requests each sector of an entry once
-  sector_mask_t open_sectors [PRT_ENTRIES];
   int          stall_left;
+
+  // Sectors of each entry's reads from their slot take to their fill, and
+  // the stray fills naming each entry. The lookup never sends a read of a
+  // sector its entry has open, and a stray fill must never be taken for the
+  // fill of a read, so reads and strays keep to entries of their own.
+  sector_mask_t read_open             [PRT_ENTRIES];
+  int          stray_named            [PRT_ENTRIES];
+
+  // Loops over the entries run to a variable, because the simulator copies
+  // a loop with a constant bound, unrolled, into every caller of step
+  int          entry_count = PRT_ENTRIES;
 
   // ==========================================================================
   // Coalescer and lookup side
@@ -270,23 +286,59 @@ module tb_l1_mem
     return words;
   endfunction
 
-  // Fields a request's kind leaves undefined carry random bits. A returned
-  // slot sends nothing, so only a pushed read keeps apart from open reads.
-  function automatic l1_mem_req_t make_request(outcome_e outcome);
+  // A read may take sectors of an entry that has none of them open and is
+  // named by no stray fill
+  function automatic bit read_free(int id, sector_mask_t sectors);
+    return (read_open[id] & sectors) == '0 && stray_named[id] == 0;
+  endfunction
+
+  function automatic void push_stray(l1_fill_t fill);
+    stray_named[fill.id]++;
+    stray_fills.push_back(fill);
+  endfunction
+
+  // Entry of a stray fill, one with no read open, or -1
+  function automatic int stray_id();
+    int first;
+    first = int'(entry_t'($urandom));
+    for (int step = 0; step < entry_count; step++) begin
+      if (read_open[(first + step) % PRT_ENTRIES] == '0) return (first + step) % PRT_ENTRIES;
+    end
+    return -1;
+  endfunction
+
+  // Fields a request's kind leaves undefined carry random bits. A read takes
+  // random sectors of a random entry. When that entry is not free for them,
+  // the read goes to the next entry that is, else to the next entry with a
+  // free sector, and takes its free sectors.
+  function automatic l1_mem_req_t make_request(bit write);
     l1_mem_req_t req;
+    int          first;
     req       = l1_mem_req_t'({$bits(l1_mem_req_t) / 32 + 1{$urandom}});
-    req.write = (outcome == OUTCOME_WRITE);
+    req.write = write;
     req.line  = random_line();
-    if (outcome == OUTCOME_WRITE) begin
+    if (write) begin
       req.words = random_words();
       req.data  = random_line_data();
-    end else if (outcome == OUTCOME_READ) begin
-      do req.id = entry_t'($urandom); while (open_sectors[req.id] == '1);
-      do req.sectors = random_sectors() & ~open_sectors[req.id]; while (req.sectors == '0);
-    end else begin
-      req.id      = entry_t'($urandom);
-      req.sectors = random_sectors();
+      return req;
     end
+    req.sectors = random_sectors();
+    req.id      = entry_t'($urandom);
+    if (read_free(int'(req.id), req.sectors)) return req;
+
+    first = int'(req.id);
+    for (int step = 1; step < entry_count; step++) begin
+      if (read_free((first + step) % PRT_ENTRIES, req.sectors)) begin
+        req.id = entry_t'((first + step) % PRT_ENTRIES);
+        return req;
+      end
+    end
+    for (int step = 0; step < entry_count; step++) begin
+      req.id      = entry_t'((first + step) % PRT_ENTRIES);
+      req.sectors = ~read_open[req.id];
+      if (req.sectors != '0 && read_free(int'(req.id), req.sectors)) return req;
+    end
+    fail("no entry has a sector free for a read");
     return req;
   endfunction
 
@@ -342,12 +394,15 @@ module tb_l1_mem
 
   // Everything in flight on either side is dropped by a reset
   function automatic void clear_model();
+    foreach (read_open[id]) begin
+      read_open[id]   = '0;
+      stray_named[id] = 0;
+    end
     fifo_model.delete();
     flight.delete();
     fill_model.delete();
     reads_waiting.delete();
     acks_waiting.delete();
-    foreach (open_sectors[i]) open_sectors[i] = '0;
     stray_fills.delete();
     stray_acks.delete();
     forced.delete();
@@ -438,11 +493,13 @@ module tb_l1_mem
 
   // A fill stays offered with its record unchanged until it is taken
   function automatic void drive_fill();
+    int stray;
     if (!fill_offered && !fill_hold) begin
+      fill_stray = 1'b0;
       if (stray_fills.size() != 0) begin
-        fill_current   = stray_fills.pop_front();
-        fill_offered   = 1'b1;
-        fill_from_read = 1'b0;
+        fill_current = stray_fills.pop_front();
+        fill_offered = 1'b1;
+        fill_stray   = 1'b1;
       end else if (chance(fill_percent)) begin
         int due_index = -1;
         int due_count = 0;
@@ -458,23 +515,23 @@ module tb_l1_mem
         end
         if (due_index >= 0) begin
           if (due_index != 0) fills_reordered++;
-          fill_current   = reads_waiting[due_index].fill;
-          fill_offered   = 1'b1;
-          fill_from_read = 1'b1;
+          fill_current = reads_waiting[due_index].fill;
+          fill_offered = 1'b1;
           reads_waiting.delete(due_index);
         end
       end
-      // A stray fill holds a sector outside every open read of its entry,
-      // since a fill inside them must match one read exactly
-      if (!fill_offered && stray_fill_permille > 0 && $urandom_range(999) < stray_fill_permille &&
-          read_room()) begin
-        do fill_current.id = entry_t'($urandom); while (open_sectors[fill_current.id] == '1);
-        do fill_current.sectors = random_sectors();
-        while ((fill_current.sectors & ~open_sectors[fill_current.id]) == '0);
-        fill_current.error   = chance(20);
-        fill_current.data    = random_line_data();
-        fill_offered         = 1'b1;
-        fill_from_read       = 1'b0;
+      if (!fill_offered && stray_fill_permille > 0 && $urandom_range(999) < stray_fill_permille)
+      begin
+        stray = stray_id();
+        if (stray >= 0) begin
+          fill_current.id      = entry_t'(stray);
+          fill_current.sectors = random_sectors();
+          fill_current.error   = chance(20);
+          fill_current.data    = random_line_data();
+          fill_offered         = 1'b1;
+          fill_stray           = 1'b1;
+          stray_named[stray]++;
+        end
       end
     end
     mem_l1_fill_valid_m = fill_offered;
@@ -546,17 +603,11 @@ module tb_l1_mem
     return OUTCOME_RETURN;
   endfunction
 
-  function automatic bit read_room();
-    foreach (open_sectors[i]) if (open_sectors[i] != '1) return 1'b1;
-    return 1'b0;
-  endfunction
-
   function automatic void start_flight(outcome_e outcome, int delay);
     flight_t item;
-    if (outcome == OUTCOME_READ && !read_room()) outcome = OUTCOME_RETURN;
     item.outcome = outcome;
-    item.req     = make_request(outcome);
-    if (outcome == OUTCOME_READ) open_sectors[item.req.id] |= item.req.sectors;
+    item.req     = make_request(outcome == OUTCOME_WRITE);
+    if (outcome == OUTCOME_READ) read_open[item.req.id] |= item.req.sectors;
     item.due     = cycle + longint'(delay);
     if (item.due <= last_due) item.due = last_due + 1;
     last_due = item.due;
@@ -808,7 +859,8 @@ module tb_l1_mem
       if (fill_model.size() == 0) new_head_target();
       fill_model.push_back(fill_current);
       fill_offered = 1'b0;
-      if (fill_from_read) open_sectors[fill_current.id] &= ~fill_current.sectors;
+      if (fill_stray) stray_named[fill_current.id]--;
+      else read_open[fill_current.id] &= ~fill_current.sectors;
       fills_in++;
       if (fill_current.error) fills_with_error++;
       if (l1_mem_req_valid_m === 1'b1 && !mem_l1_req_ready_m) fills_during_stall++;
@@ -953,7 +1005,7 @@ module tb_l1_mem
     fill.sectors = 4'b1001;
     fill.error   = 1'b0;
     fill.data    = random_line_data();
-    stray_fills.push_back(fill);
+    push_stray(fill);
     stray_acks.push_back(1'b0);
     step();
     if (!(mem_l1_fill_valid_m && l1_mem_fill_ready_m)) fail("fill not taken in the first cycle");
@@ -1007,15 +1059,16 @@ module tb_l1_mem
       fail($sformatf("fifo full: %0d requests drained in %0d cycles", MEM_DEPTH, cycle - start));
     end
 
-    // Push and pop in one cycle, one request per cycle
+    // Push and pop in one cycle, one request per cycle when the slots allow
     pushes_before  = pushes_read + pushes_write;
     take_percent   = 100;
     read_percent   = 60;
     write_percent  = 40;
     traffic_enable = 1'b1;
     run(200);
-    if (pushes_read + pushes_write - pushes_before < 190) begin
-      fail("fifo empty: back-to-back traffic stalled");
+    if (pushes_read + pushes_write - pushes_before < 190 * SLOTS_BUSY / SLOT_CYCLES) begin
+      fail($sformatf("fifo empty: back-to-back traffic stalled, %0d pushes in 200 cycles",
+                     pushes_read + pushes_write - pushes_before));
     end
     drain("fifo full and empty");
     $display("fifo full and empty: held full for %0d cycles, drained one per cycle",
@@ -1056,8 +1109,8 @@ module tb_l1_mem
     $display("slot limits: %0d cycles refused with every slot claimed", refused_full - refused_before);
   endtask
 
-  // Writes up to the limit with acknowledgements held, then eight more
-  // reserved at the limit itself, then released
+  // Writes up to the limit with acknowledgements held, then one more per
+  // FIFO entry reserved at the limit itself, then released
   task automatic test_write_limit();
     int refused_before;
     set_defaults();
@@ -1166,6 +1219,7 @@ module tb_l1_mem
   task automatic test_memory_errors();
     l1_fill_t fill;
     int       with_ack_before;
+    int       stray;
     set_defaults();
     fill_error_percent = 100;
     ack_error_percent  = 100;
@@ -1188,11 +1242,13 @@ module tb_l1_mem
     // Strays with the error bit clear, then set, and a fill for no read
     stray_acks.push_back(1'b0);
     stray_acks.push_back(1'b1);
-    fill.id      = entry_t'($urandom);
+    stray = stray_id();
+    if (stray < 0) fail("memory errors: no entry free for a stray fill");
+    fill.id      = entry_t'(stray);
     fill.sectors = 4'b0110;
     fill.error   = 1'b1;
     fill.data    = random_line_data();
-    stray_fills.push_back(fill);
+    push_stray(fill);
     drain("stray acknowledgements");
     $display("memory errors: %0d fill errors, %0d acknowledge errors, %0d strays", fills_with_error,
              acks_with_error, acks_stray);
@@ -1221,7 +1277,7 @@ module tb_l1_mem
       fill.sectors = random_sectors();
       fill.error   = 1'b0;
       fill.data    = random_line_data();
-      stray_fills.push_back(fill);
+      push_stray(fill);
       ready_hold = 1'b0;
       run(pick(200, 600));
       drain("reset mid");
