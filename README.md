@@ -156,9 +156,14 @@ make lint test elab coverage formal mutants-check
 `make lint` runs Verilator `-Wall` and slang on both variants and on the L1,
 `make test` builds and runs the unit testbenches and the top-level tests listed
 in `dv/tests/tests.list` on both variants and in `dv/l1/tests/tests.list` on
-the L1, at 32 lanes and again at the 4 lanes of the L1 unit layouts
-(`L1_LANES` builds the L1 top at another count), and `make elab` reads each whole design with Yosys and fails on a
-latch, a combinational loop or a driver conflict.
+the L1, at 32 lanes, again at the 4 lanes of the L1 unit layouts, and a third
+time at the layout sizes of the lookup and the memory interface (8 sets, 16 PRT
+entries and a memory request FIFO of depth 2, at 4 lanes, read from
+`syn/config.mk`), where the lookup and memory-interface unit testbenches run
+as well (`make l1-reduced`). `L1_LANES`, `L1_SETS`, `L1_PRT_ENTRIES` and
+`L1_MEM_DEPTH` build the L1 at other sizes. `make elab` reads each whole
+design with Yosys and fails on a latch, a combinational loop or a driver
+conflict.
 Every simulation of `make test` is built with Verilator line, branch and
 user coverage, and each run writes its own data file. `make coverage` merges
 the data of the runs that passed, apart for the issue engine and the L1, and
@@ -214,7 +219,8 @@ which hold line-wide FIFOs, the tag array and the PRT, stay above 70,000 cells
 at every lane count. Their layouts are built with a memory request FIFO of
 depth 2, and with 8 sets and 16 PRT entries, through the package macros
 `YWS_L1_MEM_DEPTH`, `YWS_L1_SETS` and `YWS_L1_PRT_ENTRIES`. The product uses
-the defaults (8, 64 and 32), and most L1 tests are written for them.
+the defaults (8, 64 and 32), and `make test` simulates the layout sizes as
+well.
 
 `make gls` synthesizes the single variant at 4 warps and 2 lanes with the
 flow's synthesis step and the same configuration (about 66,200 cells and 19
@@ -510,15 +516,22 @@ been run since.
   once their credits have returned. Up to 14 were seen (`accept_stall_full`).
 - All 30 L1 planted faults have been run. 29 are killed, and L28 survives
   and is waived with an equivalence proof (`doc/l1/mutants.rst`).
-- The L1 top-level list runs at 32 and 4 lanes in `make test`, and passed
-  at 2 lanes too when run by hand (107 of 107 runs at each count). Below 32
-  lanes the conflict sweeps stop at the lane count and the performance tests
-  report their figures without targets. The L1 gate-level run still uses
-  `ops_each`. The L1 tests and the lookup unit testbench are written for the
-  default sizes of the sets, the PRT and the memory FIFO, and most of them fail
-  at the reduced sizes of the L1 layouts on their own expectations, so those
-  sizes are not simulated. At a memory FIFO depth of 2, `perf_hit` measured
-  0.500.
+- The L1 top-level list runs at 32 and 4 lanes and at the layout sizes in
+  `make test`, and passed at 2 lanes too when run by hand (107 of 107 runs at
+  each). Below 32 lanes the conflict sweeps stop at the lane count, and away
+  from the default sizes the performance tests report their figures without
+  targets. At the layout sizes `perf_hit` measured 0.500 and
+  `perf_miss_stream` 0.140, because every global access holds a memory
+  request slot and two slots give one access every other cycle. For the same
+  reason `fill_pair_force` does not fill the fill buffer there, and says so
+  instead of failing. The layout-size runs are not merged into coverage. The
+  memory-interface testbench runs with 16 PRT entries at the layout sizes,
+  where that unit's own layout keeps 32. The L1 gate-level run still uses
+  `ops_each`.
+- The specification gives the limit of unacknowledged writes, 1,015, for the
+  default memory FIFO depth only. The block keeps at most 1,023 less
+  `MEM_DEPTH` writes unacknowledged, so the memory interface's layout build
+  allows 1,021, and the tests follow that rule.
 - `.ci/run` has not been shown to finish within 45 minutes. Its last run
   took 76 minutes on a machine that was also running layout flows, and no run
   has been made on an otherwise idle machine since the builds were shared
