@@ -360,8 +360,8 @@ rows marked not run have no layout under the budget.
 | Dual, oc_alloc      | 22ded62 | 973 / 1,331               | 0      | 132        | 45              | +227                 | +52                 | 0   | 0        | 10             | pass    |
 | Dual, oc_units      | 9a20256 | 26,195 / none             | 0      |            | 4               |                      | -28 at CTS          |     |          |                | fail    |
 | Dual, writeback     | 06379ba | 23,280 / 23,124           | 0      | 2,889      | 36              | +62                  | +37                 | 0   | 0        | 151            | pass    |
-| Dual, oc_bank_arb   |         |                           |        |            |                 |                      |                     |     |          |                | not run |
-| Dual, oc_xbar       |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| Dual, oc_bank_arb   | cbf29ec | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.5                | +268                | 0   | 0        | 93             | fail    |
+| Dual, oc_xbar       | cbf29ec | 54,400 / 52,892           | 0      | 4,872      | 31              | +343                 | +291                | 0   | 0        | 143            | pass    |
 | Dual, oc_dispatch   |         |                           |        |            |                 |                      |                     |     |          |                | not run |
 
 No unit has negative total setup slack. The single register file, which
