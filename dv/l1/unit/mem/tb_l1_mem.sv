@@ -307,24 +307,33 @@ module tb_l1_mem
     return -1;
   endfunction
 
+  // Whether some entry still has a sector free for a read
+  function automatic bit read_room();
+    for (int id = 0; id < entry_count; id++) begin
+      if (read_open[id] != '1 && stray_named[id] == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Fields a request's kind leaves undefined carry random bits. A read takes
   // random sectors of a random entry. When that entry is not free for them,
   // the read goes to the next entry that is, else to the next entry with a
-  // free sector, and takes its free sectors.
-  function automatic l1_mem_req_t make_request(bit write);
+  // free sector, and takes its free sectors. A returned slot sends nothing,
+  // so its request keeps the random entry and sectors.
+  function automatic l1_mem_req_t make_request(outcome_e outcome);
     l1_mem_req_t req;
     int          first;
     req       = l1_mem_req_t'({$bits(l1_mem_req_t) / 32 + 1{$urandom}});
-    req.write = write;
+    req.write = (outcome == OUTCOME_WRITE);
     req.line  = random_line();
-    if (write) begin
+    if (req.write) begin
       req.words = random_words();
       req.data  = random_line_data();
       return req;
     end
     req.sectors = random_sectors();
     req.id      = entry_t'($urandom);
-    if (read_free(int'(req.id), req.sectors)) return req;
+    if (outcome != OUTCOME_READ || read_free(int'(req.id), req.sectors)) return req;
 
     first = int'(req.id);
     for (int step = 1; step < entry_count; step++) begin
@@ -605,8 +614,9 @@ module tb_l1_mem
 
   function automatic void start_flight(outcome_e outcome, int delay);
     flight_t item;
+    if (outcome == OUTCOME_READ && !read_room()) outcome = OUTCOME_RETURN;
     item.outcome = outcome;
-    item.req     = make_request(outcome == OUTCOME_WRITE);
+    item.req     = make_request(outcome);
     if (outcome == OUTCOME_READ) read_open[item.req.id] |= item.req.sectors;
     item.due     = cycle + longint'(delay);
     if (item.due <= last_due) item.due = last_due + 1;
