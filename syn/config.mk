@@ -119,14 +119,6 @@ export ADDER_MAP_FILE     =
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA           = 1
 
-# The dual bank arbiter has no flops, so each of its port-to-port paths gets
-# the 40 % of the cycle that the two port delays leave. Mapped by the area
-# script it started placement 100 ps short and ended 80 ps short after
-# routing, so it is mapped by the delay script.
-ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),dual-oc_bank_arb)
-  export ABC_AREA         = 0
-endif
-
 # Yosys's abc hangs under a long temporary path
 export TMPDIR             = /tmp
 
