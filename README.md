@@ -262,7 +262,7 @@ was measured on. The sections that follow give the detail.
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
 | L1 full-size synthesis                  | `make synth`          | `e297ca5`                   | no negative setup or hold slack after repair                |
-| Unit layouts                            | `make pnr`            | per row of the layout table | 20 of 25 engine units pass under the budget; no L1 layout   |
+| Unit layouts                            | `make pnr`            | per row of the layout table | 21 of 25 engine units pass under the budget; no L1 layout   |
 | Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
@@ -362,18 +362,37 @@ rows marked not run have no layout under the budget.
 | Dual, writeback     | 06379ba | 23,280 / 23,124           | 0      | 2,889      | 36              | +62                  | +37                 | 0   | 0        | 151            | pass    |
 | Dual, oc_bank_arb   | cbf29ec | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.5                | +268                | 0   | 0        | 93             | fail    |
 | Dual, oc_xbar       | cbf29ec | 54,400 / 52,892           | 0      | 4,872      | 31              | +343                 | +291                | 0   | 0        | 143            | pass    |
-| Dual, oc_dispatch   |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| Dual, oc_dispatch   | cbf29ec | 8,501 / 15,550            | 0      | 1,755      | 5               | -68.3                | -56.6               | 0   | 0        | 81             | fail    |
 
-No unit has negative total setup slack. The single register file, which
-failed clock tree synthesis twice with ideal-clock port delays, now routes
-with 154 hold buffers after the tree, whose insertion delays run from 163 to
-303 ps. The dual collector's units module fails clock tree synthesis. On its
-330 um pin-bound die the tree's insertion delays run from 384 to 872 ps, and
-the hold repair stopped at its buffer limit after 9,803 buffers with 4,846
-endpoints left, worst -28 ps. The dual register file routes with no DRC
-violation, and after 99 hold buffers at the tree it keeps -9.7 ps of hold
-slack at BC after routing, on write-data pins of one macro that a bank flop
-drives directly.
+The single register file, which failed clock tree synthesis twice with
+ideal-clock port delays, now routes with 154 hold buffers after the tree,
+whose insertion delays run from 163 to 303 ps. The dual register file routes
+with no DRC violation, and after 99 hold buffers at the tree it keeps -9.7 ps
+of hold slack at BC after routing, on write-data pins of one macro that a
+bank flop drives directly.
+
+The dual crossbar and bank arbiter have no flops, so every path of theirs
+runs from port to port in the 40 % of the cycle that the two port delays
+leave. The crossbar meets it. The bank arbiter misses it by 80.5 ps at WC
+(total -4,668 ps) on paths from its requests through the conflict check to
+the register-file read rows. A second attempt mapped it with the flow's delay
+script instead of the area script, which gave 11,446 cells and a worse start,
+-221 ps after the tree and -302 ps after global routing, so it was stopped in
+detailed routing and the area script kept.
+
+The dual dispatch module spreads 1,011 um2 of cells over its 200 um pin-bound
+die, so each credit input reaches the pipe flops through up to eight buffers.
+It misses setup by 68.3 ps at WC and hold by 56.6 ps at BC after routing, and
+its detailed routing peaked at 19 GB. The units module failed clock tree
+synthesis on the same kind of die. Its reported insertion delays of 384 to
+872 ps run from the earliest flop at BC to the latest at WC, and the one
+`clk_io` latency set midway for both corners left its output paths short of
+hold at BC and its input paths at WC. The hold repair stopped at its buffer
+limit after 9,803 buffers with 4,846 endpoints left, worst -28 ps. Both
+modules now have their cells packed in a core in the middle of the die (120
+um for the units module, 70 um for dispatch, `syn/config.mk`), and
+`syn/pre_cts.tcl` prints each corner's insertion delays. Neither has been laid
+out with that setting yet.
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -447,20 +466,23 @@ been run since.
 ## Known issues
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
-  pass `make pnr` on every unit of both variants. Two units miss after their
-  attempts. The dual register file routes with no DRC violation on its third
-  attempt but misses hold by 9.7 ps at BC after routing, on write-data pins
-  that a bank flop drives directly. A hold margin at clock tree synthesis,
-  for the routing that follows, is the likely fix. The dual collector's units
-  module fails clock tree synthesis on its second attempt, at the hold
-  repair's buffer limit with 4,846 endpoints left (worst -28 ps), because its
-  pin-bound die spreads the tree's insertion delays over 488 ps. A smaller
-  lane count would shrink the die, and has not been tried.
-- Three dual collector modules have no layout under the budget. The bank
-  arbiter and the crossbar passed clock tree synthesis in an earlier run and
-  were stopped in their first detailed-routing pass to free the machine, and
-  the dispatch module has not been run. They are pin-bound like the units
-  module, and each takes about two hours on this machine.
+  pass `make pnr` on every unit of both variants. Four dual units miss. The
+  register file routes with no DRC violation on its third attempt but misses
+  hold by 9.7 ps at BC, on write-data pins that a bank flop drives directly.
+  A hold margin of 15 ps for that unit is set in `syn/config.mk` and has not
+  been laid out yet. The collector's units module fails clock tree synthesis
+  on its second attempt (worst hold -28 ps at the repair's buffer limit).
+  The bank arbiter misses setup by 80.5 ps on its best of two attempts, in the
+  40 % of the cycle that its port-to-port paths keep. The dispatch module
+  misses setup by 68.3 ps and hold by 56.6 ps on its first attempt. The
+  compact cores now set for the units and dispatch modules have not been laid
+  out. The bank arbiter has no layout setting left to try that keeps the port
+  budget, because its paths hold no flop.
+- The port budget gives `clk_io` one source latency, the midpoint of the
+  unit's insertion delays over both corners, because `set_clock_latency` takes
+  no corner here. A deep tree therefore puts it above every BC delay and below
+  every WC delay, which costs hold on output paths at BC and on input paths at
+  WC. Units with shallow trees are not affected.
 - `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
   corner with the ideal clock, on register-file write-data pins that a bank
   flop drives directly. The flow's hold repair on the unplaced netlist found
@@ -491,7 +513,7 @@ been run since.
   are not modelled, and the model picks the next holder when the hold starts,
   where the tag unit searches one cycle earlier.
 - The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
-  and their synthesis passes, but none has been placed and routed. The memory
+  and their synthesis passes, but none has a layout result yet. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
   the tag array and the PRT, which do not shrink with the lane count, so they
   stay above the size that routes beside other runs on this machine. Their
