@@ -454,6 +454,22 @@ module yws_l1_prt_chk
     end
   end
 
+  // Waiters taken and not handed out, in flight and free add up to all
+  logic twin_length_wrong_x;
+  int   twin_total_x;
+
+  always_comb begin
+    twin_length_wrong_x = 1'b0;
+    twin_total_x        = int'(twin_t1_q.valid) + int'(twin_t2_q.valid) + free_waiters_x;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      if (twin_live_x[e]) begin
+        twin_length_wrong_x |= (twin_handed_q[e] > twin_length_q[e]) ||
+                               (int'(twin_length_q[e]) > WAITERS);
+        twin_total_x += int'(twin_length_q[e]) - int'(twin_handed_q[e]);
+      end
+    end
+  end
+
   // The offered waiter is the next one of its entry
   always_comb begin
     twin_offer_wrong_x = 1'b0;
@@ -484,6 +500,14 @@ module yws_l1_prt_chk
   a_fv_prt_list_count :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_count_wrong_x)
   else $error("an entry's listed waiters differ from those it took and has not handed");
+
+  a_fv_prt_list_length :
+  assert property (@(posedge clk) disable iff (!rst_n) !twin_length_wrong_x)
+  else $error("an entry has handed out more waiters than it took, or took more than exist");
+
+  a_fv_prt_waiter_total :
+  assert property (@(posedge clk) disable iff (!rst_n) twin_total_x == WAITERS)
+  else $error("waiters listed, in flight and free add up to %0d", twin_total_x);
 
   a_fv_prt_list_link :
   assert property (@(posedge clk) disable iff (!rst_n) !twin_link_wrong_x)
