@@ -429,7 +429,7 @@ File                       Line    Point                                 Reason
 6. Formal Proofs
 ================
 
-``make formal`` runs seven proofs of four L1 units under SymbiYosys, beside
+``make formal`` runs nineteen proofs of four L1 units under SymbiYosys, beside
 the proofs of the issue engine, each on one line of
 ``dv/formal/proofs.list``. Every proof runs unbounded, by k-induction or by
 ``abc pdr``, and holds for every reachable state at its size. The proofs of
@@ -448,7 +448,8 @@ Every property also exists as a concurrent assertion with the same label in
 the unit's bound checker, where it runs at full size in the lookup unit test
 and in every L1 test. The exception is ``a_fv_tag_entry_reserved``, which
 compares the unit with the harness's own model of the PRT and exists only in
-the harness.
+the harness. Where the PRT harness keeps a sum as a tree of counters (section
+6.1.1), the checker adds up the same waiters directly.
 
 6.1.1 Method
 ~~~~~~~~~~~~
@@ -485,19 +486,74 @@ waiters per entry, this states that every list runs from its head to its tail,
 holds no cycle and shares no waiter with another list, and that the free mask,
 the lists and the waiters in flight partition the waiters. The count is needed
 because the positions alone bound a list's length only through a chain over
-every waiter. Without it the list task ran for 6 minutes without a result.
+every waiter. Without it the list task at 4 entries and 8 waiters ran for 6
+minutes without a result.
 
 The harness also models the two stages after C. A replay taken at C is at T1
 in the next cycle and at T2 in the cycle after, with the entry and last flag it
 was offered with, and it takes the place of any other access there. A free
 access of any kind but ``ACCESS_REPLAY`` fills the stages otherwise.
 
-The PRT proof is split into three tasks. ``l1_prt_lines`` proves that two live
-entries never hold one line and that the match registered at T1 equals the
-table at T2. ``l1_prt_lists`` takes these two properties as assumptions and
-proves the waiter and list properties. The line task uses no list property,
-so the split is sound. ``l1_prt_turns`` proves the replay order on its own,
+At 4 entries and 8 waiters the PRT proof is split into three tasks.
+``l1_prt_lines`` proves that two live entries never hold one line and that the
+match registered at T1 equals the table at T2. ``l1_prt_lists`` takes these
+two properties as assumptions and proves the waiter and list properties, each
+at every index, in one induction. The line task uses no list property, so the
+split is sound. ``l1_prt_turns`` proves the replay order on its own,
 following one watched entry.
+
+The list task in this form does not scale, for two reasons. The count of an
+entry's listed waiters is a sum over every waiter, of which one or two change
+in a cycle, and the solver proves such a step as one adder and slowly. A
+64-bit mask with a counter stepped beside it was not proved within 120 s by
+bitwuzla, yices or ``abc pdr``. The induction step also takes every property at
+every index as its hypothesis, about 2,000 waiter pairs at 64 waiters, and must
+rule out a failure at any index. At 8 entries and 16 waiters the list task did
+not finish within 600 s, and at 4 entries and 8 waiters ``abc pdr`` did not
+finish within 600 s, nor yices and boolector within 300 s.
+
+At 16 and 32 entries with 64 waiters the PRT proof is therefore split into six
+tasks for each size, named by the size (``l1_prt_waiters_32`` and so on). Each
+list task proves its properties at watched indices, chosen freely and held, so
+they hold at every index. It takes as given every property of the previous
+cycle, through a register that holds their conjunction for one cycle, but only
+at the indices that the cycle's events and the watched indices name. These are
+the pushed, offered and next offered waiters, the waiters at T1 and T2, the
+watched waiters with the link of the first and the tail of its entry, the head
+and tail of the watched entry, the tail of the offered entry, the head of the
+entry started, every entry and four waiter pairs. Every property at every index is the goal of one task, and
+no task takes a property of its own cycle as given, so by induction over the
+cycles the properties hold together in every reachable state. A fact left out
+of the given set can make a task fail, but never pass wrongly. The tasks are
+listed below.
+
+======================= ==============================================================================
+Task                    Goal
+======================= ==============================================================================
+``l1_prt_waiters_*``    The properties of one watched waiter
+``l1_prt_unique_*``     The unique positions of one watched pair of waiters
+``l1_prt_entries_*``    The properties of one watched entry, with its list count and length
+``l1_prt_unit_*``       The properties of the whole unit, the stages after C and the waiter total
+``l1_prt_lines_*``      The line and match properties of one watched pair of entries
+``l1_prt_turns_*``      The replay order of one watched entry, as at 4 entries
+======================= ==============================================================================
+
+Sums over the waiters or the entries are kept as trees of counters. Each node
+of a binary tree is a register of the harness, stepped by the events of the
+leaves below it and checked against its two children, so that no step of the
+induction needs more than a small adder. The free tree counts the free
+waiters, and the entry tree counts, for every live entry, the waiters it has
+taken less those it has handed out. Their roots and the waiters in flight add
+up to the number of waiters (``a_fv_prt_waiter_total``). This bounds every
+list (``a_fv_prt_list_length``), so a merge cannot wrap the harness's length
+count, and no count per entry is needed for it. A third tree counts the listed
+waiters of the watched entry, and ``a_fv_prt_list_count`` compares its root
+with the entry's length less the waiters handed out.
+
+The split list tasks take from the line tasks only what follows from both line
+properties, that a lookup at T2 matches at most one entry, and only a live
+one. The line tasks at 16 and 32 entries follow a watched pair of entries
+instead of every pair.
 
 The replay order gives the bound on a complete entry. The PRT offers a replay
 in every cycle after one in which a complete entry waits
@@ -520,13 +576,13 @@ The tag unit is proved with its full array of 64 sets of 4 ways and the hold
 logic of 48 warps. Its sizes are constants of the package, and the proof
 follows one set, so it runs in about a minute at full size.
 
-The PRT proof sets ``YWS_L1_PRT_ENTRIES`` to 4 and ``YWS_L1_PRT_WAITERS`` to
-8, with entry and waiter numbers of 2 and 3 bits, and the harness stops the
-elaboration with an error at any other size. With 4 entries the turn order has entries above and below the last one
-started and wraps, and 8 waiters hold two lists of three with two waiters in
-flight. At the full size of 32 entries and 64 waiters, the induction step of
-the list task did not finish within 540 s, so that size
-is not in the run.
+The PRT proof sets ``YWS_L1_PRT_ENTRIES`` and ``YWS_L1_PRT_WAITERS`` to three
+sizes: 4 entries and 8 waiters, 16 entries and 64 waiters as in the lookup
+layout, and the full size of 32 entries and 64 waiters. The harness stops the
+elaboration with an error unless both counts are powers of two, of at least 4
+and 8, because the count trees pair their leaves. With 4 entries the turn
+order has entries above and below the last one started and wraps, and 8
+waiters hold two lists of three with two waiters in flight.
 
 6.1.3 Assumptions
 ~~~~~~~~~~~~~~~~~
@@ -549,6 +605,10 @@ Proof                  Assumptions
                        replay never has kind ``ACCESS_REPLAY``. Fills are free in entry, sectors and error, since the unit checks them
                        itself.
 ``l1_prt_lists``       The line and match properties proved by ``l1_prt_lines`` (``a_line_one_entry``, ``a_match_forwarded``).
+Split list tasks       In ``l1_prt_waiters_*``, ``l1_prt_unique_*``, ``l1_prt_entries_*`` and ``l1_prt_unit_*``, that a lookup at T2
+                       matches at most one entry, and only a live one, which follows from the properties proved by the line task of
+                       the same size. The properties of the previous cycle at the indices of section 6.1.1, which these four tasks
+                       prove together.
 ====================== ====================================================================================================================
 
 The two-cycle path of a replay from C to T2 is part of the harness, not an
@@ -559,19 +619,40 @@ assumption. In the L1 it is checked by ``a_replay_tracked``.
 
 The proofs, their sizes and the results of the last run are listed below.
 Times are wall-clock seconds from ``make formal`` on a shared machine under
-load, with two proofs at a time as in CI.
+load, with two proofs at a time as in CI. The PRT rows are from one run on
+commit ``2b81213``, beside two layout flows, in which all 28 proofs of
+``make formal`` passed in 462 s.
 
 ====================== ================================================== ======= ===== ====== =======
 Proof                  Size                                               Engine  Depth Result Time, s
 ====================== ================================================== ======= ===== ====== =======
 ``l1_tag``             4 lanes, 64 sets, 4 ways, 48 warps                 smtbmc  2     PASS   104
-``l1_prt_lists``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   102
-``l1_prt_lines``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   3
-``l1_prt_turns``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   3
+``l1_prt_lists``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   19
+``l1_prt_lines``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   1
+``l1_prt_turns``       4 lanes, 4 entries, 8 waiters                      smtbmc  1     PASS   0
+``l1_prt_lines_16``    4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   6
+``l1_prt_turns_16``    4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   3
+``l1_prt_waiters_16``  4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   48
+``l1_prt_unique_16``   4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   30
+``l1_prt_entries_16``  4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   42
+``l1_prt_unit_16``     4 lanes, 16 entries, 64 waiters                    smtbmc  1     PASS   45
+``l1_prt_lines_32``    4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   11
+``l1_prt_turns_32``    4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   6
+``l1_prt_waiters_32``  4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   95
+``l1_prt_unique_32``   4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   38
+``l1_prt_entries_32``  4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   96
+``l1_prt_unit_32``     4 lanes, 32 entries, 64 waiters                    smtbmc  1     PASS   140
 ====================== ================================================== ======= ===== ====== =======
 
 The depth is that of the induction. Every proof holds for every reachable
-state. The proofs found no design error.
+state. The proofs found no design error. No PRT task used more than 143 s of
+processor time (``l1_prt_unit_32``).
+
+Other engines were tried on the split PRT tasks. On ``l1_prt_waiters_16``,
+yices, boolector and ``abc pdr`` did not finish within 300 s. On
+``l1_prt_lines_32`` yices took 144 s and ``abc pdr`` did not finish within
+300 s, and ``abc pdr`` proved ``l1_prt_turns_32`` in 12 s. The PRT tasks
+therefore all use bitwuzla.
 
 Scratch copies of the units show that the proofs fail when the design is
 wrong. A tag unit whose victim search ignores the reserved bits fails
@@ -580,47 +661,68 @@ step 6. A PRT whose merges take no waiter fails ``a_fv_prt_waiter_free`` at
 step 4 from reset. A PRT that always starts the lowest complete entry fails
 ``a_fv_prt_replay_turn`` in the induction.
 
+Seven faulty copies of the PRT were run through the six tasks at 16 entries.
+Each copy fails at least one task in the induction, each within 20 s, as
+listed below.
+
+=============================================== ============================================ =====================================================
+Fault                                           Tasks that fail                              Assertions
+=============================================== ============================================ =====================================================
+A merge takes no waiter                         ``l1_prt_waiters_16``, ``l1_prt_unit_16``    ``a_fv_prt_waiter_free``, ``a_fv_prt_waiter_total``
+A merge does not link the old tail              ``l1_prt_waiters_16``                        ``a_fv_prt_list_link``
+The last flag of a step compares with the head  ``l1_prt_unit_16``                           ``a_fv_prt_offer``
+The lowest complete entry is always first      ``l1_prt_turns_16``                          ``a_fv_prt_replay_turn``
+The T1 match ignores a retirement at T2         ``l1_prt_lines_16``                          ``a_match_forwarded``
+The tail moves only on an allocation            ``l1_prt_entries_16``                        ``a_fv_prt_list_tail``
+A waiter is freed at T1 instead of T2           ``l1_prt_waiters_16``, ``l1_prt_unit_16``    ``a_fv_prt_waiter_free``, ``a_fv_prt_waiter_total``
+=============================================== ============================================ =====================================================
+
 6.1.5 Properties
 ~~~~~~~~~~~~~~~~
 
-The properties are listed below by label.
+The properties are listed below by label. A proof name ending in ``*`` stands
+for its tasks at 16 and at 32 entries.
 
-================================= ==================== ==============================================================================================
-Label                             Proof                Property
-================================= ==================== ==============================================================================================
-``a_line_one_way``                ``l1_tag``           A line is never held, reserved or with a valid sector, in two ways of its set
-``a_victim_unreserved``           ``l1_tag``           An allocation never takes a reserved way, as victim or as the line's own way
-``a_view_valid``                  ``l1_tag``           The valid bits registered at T1 equal the set's flops at T2
-``a_view_reserved``               ``l1_tag``           The reserved bits registered at T1 equal the set's flops at T2
-``a_view_plru``                   ``l1_tag``           The pseudo-LRU bits registered at T1 equal the set's flops at T2
-``a_view_match``                  ``l1_tag``           The tag match registered at T1 equals the match on the set's flops at T2
-``a_fv_tag_entry_reserved``       ``l1_tag``           The harness's entries of the watched set are exactly its reserved ways, with their tags
-``a_fv_prt_waiter_free``          ``l1_prt_lists``     A waiter is free in the mask exactly when it is neither listed nor in flight
-``a_fv_prt_waiter_flight``        ``l1_prt_lists``     The waiters in flight are exactly the replays at T1 and T2, distinct, as the unit tracks them
-``a_fv_prt_list_owner``           ``l1_prt_lists``     A listed waiter belongs to a live entry, between the waiters handed out and the list's end
-``a_fv_prt_list_unique``          ``l1_prt_lists``     No two listed waiters hold one position of one entry
-``a_fv_prt_list_count``           ``l1_prt_lists``     An entry lists exactly the waiters it took less those it handed out
-``a_fv_prt_list_link``            ``l1_prt_lists``     The link of a listed waiter other than the last leads to the next waiter of its list
-``a_fv_prt_list_tail``            ``l1_prt_lists``     The tail of an entry with listed waiters is its last waiter
-``a_fv_prt_list_head``            ``l1_prt_lists``     The head of an entry not yet walked is its first waiter, and none has been handed out
-``a_fv_prt_offer``                ``l1_prt_lists``     The offered waiter is the next waiter of a walked entry, flagged last exactly when it is
-``a_fv_prt_walk_complete``        ``l1_prt_lists``     A walked entry is complete
-``a_fv_prt_walk_end``             ``l1_prt_lists``     A walked entry no longer offered has handed out every waiter and has its last replay in flight
-``a_fv_prt_flight_entry``         ``l1_prt_lists``     A replay in flight belongs to a live walked entry, and none follows its entry's last
-``a_fv_prt_release_drained``      ``l1_prt_lists``     An entry retires only after every waiter has left it, with no walk of it open
-``a_fv_prt_push``                 ``l1_prt_lists``     A pushed waiter is free, and it goes to a free entry or to the one matched entry not yet walked
-``a_fv_prt_start``                ``l1_prt_lists``     A walk starts only on a live, complete entry not yet walked, from its head and tail
-``a_line_one_entry``              ``l1_prt_lines``     Two live entries never hold one line
-``a_match_forwarded``             ``l1_prt_lines``     The entry match registered at T1 equals the table at T2
-``a_fv_prt_replay_busy``          ``l1_prt_turns``     A replay is offered in every cycle after one in which a complete entry waits
-``a_fv_prt_replay_turn``          ``l1_prt_turns``     A waiting complete entry is started after at most ``PRT_ENTRIES - 1`` walks of other entries
-================================= ==================== ==============================================================================================
+============================ ========================================================= ===================================================================================================================
+Label                        Proofs                                                    Property
+============================ ========================================================= ===================================================================================================================
+``a_line_one_way``           ``l1_tag``                                                A line is never held, reserved or with a valid sector, in two ways of its set
+``a_victim_unreserved``      ``l1_tag``                                                An allocation never takes a reserved way, as victim or as the line's own way
+``a_view_valid``             ``l1_tag``                                                The valid bits registered at T1 equal the set's flops at T2
+``a_view_reserved``          ``l1_tag``                                                The reserved bits registered at T1 equal the set's flops at T2
+``a_view_plru``              ``l1_tag``                                                The pseudo-LRU bits registered at T1 equal the set's flops at T2
+``a_view_match``             ``l1_tag``                                                The tag match registered at T1 equals the match on the set's flops at T2
+``a_fv_tag_entry_reserved``  ``l1_tag``                                                The harness's entries of the watched set are exactly its reserved ways, with their tags
+``a_fv_prt_waiter_free``     ``l1_prt_lists``, ``l1_prt_waiters_*``                    A waiter is free in the mask exactly when it is neither listed nor in flight
+``a_fv_prt_waiter_flight``   ``l1_prt_lists``, ``l1_prt_waiters_*``, ``l1_prt_unit_*`` The waiters in flight are exactly the replays at T1 and T2, distinct, as the unit tracks them
+``a_fv_prt_list_owner``      ``l1_prt_lists``, ``l1_prt_waiters_*``                    A listed waiter belongs to a live entry, between the waiters handed out and the list's end
+``a_fv_prt_list_unique``     ``l1_prt_lists``, ``l1_prt_unique_*``                     No two listed waiters hold one position of one entry
+``a_fv_prt_list_count``      ``l1_prt_lists``, ``l1_prt_entries_*``                    An entry lists exactly the waiters it took less those it handed out
+``a_fv_prt_list_length``     ``l1_prt_entries_*``                                      A live entry has handed out no more waiters than it took, and took no more than there are
+``a_fv_prt_waiter_total``    ``l1_prt_unit_*``                                         The waiters that live entries took and have not handed out, those in flight and the free ones add up to all waiters
+``a_fv_prt_list_link``       ``l1_prt_lists``, ``l1_prt_waiters_*``                    The link of a listed waiter other than the last leads to the next waiter of its list
+``a_fv_prt_list_tail``       ``l1_prt_lists``, ``l1_prt_entries_*``                    The tail of an entry with listed waiters is its last waiter
+``a_fv_prt_list_head``       ``l1_prt_lists``, ``l1_prt_entries_*``                    The head of an entry not yet walked is its first waiter, and none has been handed out
+``a_fv_prt_offer``           ``l1_prt_lists``, ``l1_prt_unit_*``                       The offered waiter is the next waiter of a walked entry, flagged last exactly when it is
+``a_fv_prt_walk_complete``   ``l1_prt_lists``, ``l1_prt_entries_*``                    A walked entry is complete
+``a_fv_prt_walk_end``        ``l1_prt_lists``, ``l1_prt_entries_*``                    A walked entry no longer offered has handed out every waiter and has its last replay in flight
+``a_fv_prt_flight_entry``    ``l1_prt_lists``, ``l1_prt_entries_*``, ``l1_prt_unit_*`` A replay in flight belongs to a live walked entry, and none follows its entry's last
+``a_fv_prt_release_drained`` ``l1_prt_lists``, ``l1_prt_unit_*``                       An entry retires only after every waiter has left it, with no walk of it open
+``a_fv_prt_push``            ``l1_prt_lists``, ``l1_prt_unit_*``                       A pushed waiter is free, and it goes to a free entry or to the one matched entry not yet walked
+``a_fv_prt_start``           ``l1_prt_lists``, ``l1_prt_unit_*``                       A walk starts only on a live, complete entry not yet walked, from its head and tail
+``a_line_one_entry``         ``l1_prt_lines``, ``l1_prt_lines_*``                      Two live entries never hold one line
+``a_match_forwarded``        ``l1_prt_lines``, ``l1_prt_lines_*``                      The entry match registered at T1 equals the table at T2
+``a_fv_prt_replay_busy``     ``l1_prt_turns``, ``l1_prt_turns_*``                      A replay is offered in every cycle after one in which a complete entry waits
+``a_fv_prt_replay_turn``     ``l1_prt_turns``, ``l1_prt_turns_*``                      A waiting complete entry is started after at most ``PRT_ENTRIES - 1`` walks of other entries
+============================ ========================================================= ===================================================================================================================
 
 In the checkers every property is checked on every set, entry and waiter at
 full size. The checker form of ``a_fv_prt_replay_turn`` keeps a count of the
 walks passed for each entry, and the checker forms of the list properties
 keep the same model of waiters and positions as the harness, with the stages
-after C taken from the replay handshake.
+after C taken from the replay handshake. The checker forms of
+``a_fv_prt_list_count`` and ``a_fv_prt_waiter_total`` add up the waiters
+directly, where the split tasks keep trees of counters.
 
 6.2 Memory Interface and Response Unit
 --------------------------------------
