@@ -170,7 +170,7 @@ the data of the runs that passed, apart for the issue engine and the L1, and
 fails for either block below 90 % of lines or branches or on a cover point
 that is not hit (`doc/verification.rst`, section 6, and
 `doc/l1/verification.rst`, section 5). `make formal` runs the SymbiYosys
-proofs of `dv/formal`, nine of the issue engine and seven of the L1, none of
+proofs of `dv/formal`, nine of the issue engine and 19 of the L1, none of
 them bounded (`doc/verification.rst`, section 7, and `doc/l1/verification.rst`,
 section 6). `make mutants-check` rebuilds every planted fault of
 `doc/mutants.rst` and `doc/l1/mutants.rst` recorded as killed and fails if one
@@ -520,10 +520,12 @@ been run since.
   layouts are therefore built with a memory request FIFO of depth 2, and with
   8 sets and 16 PRT entries, which gives 27,658 and 37,191 cells after
   synthesis. Their timing and area do not stand for the full-size units.
-- The L1's PRT is proved at 4 entries and 8 waiters. At its full size of 32
-  entries and 64 waiters the list proof did not finish within 540 s. The tag
-  unit, the memory interface and the response unit are proved at full size
-  apart from the lane count.
+- The L1's PRT list proof at 16 and 32 entries is split into four tasks
+  (one waiter, one pair of waiters, one entry, the whole unit), each taking
+  the others' properties as given only from the previous cycle. That they
+  make up one induction together is argued in the L1 verification plan
+  (section 6.1.1), not checked by a tool. The tag unit, the memory interface
+  and the response unit are proved at full size apart from the lane count.
 - A replay matching one writeback record rests on the rule that a load
   reuses a tag only after the earlier accept response has been taken, an
   empty load included. The block has no hardware check of its requester for
