@@ -262,7 +262,7 @@ was measured on. The sections that follow give the detail.
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
 | L1 full-size synthesis                  | `make synth`          | `e297ca5`                   | no negative setup or hold slack after repair                |
-| Unit layouts                            | `make pnr`            | per row of the layout table | 21 of 25 engine units pass under the budget; no L1 layout   |
+| Unit layouts                            | `make pnr`            | per row of the layout tables | 21 of 25 engine units and 3 of 7 L1 units pass             |
 | Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
@@ -332,9 +332,9 @@ synthesis and in the final layout, without filler, tap and decap cells. Each
 row names the commit it was laid out on. The engine RTL of every row is that
 of this README, every row uses the budget above, and the engine settings in
 `syn/config.mk` are those of this README, apart from the dual register file's
-hold margin, which its row predates. The rows were run with two to four flow
-threads each, beside other flows and builds, so their run times are long. The
-rows marked not run have no layout under the budget.
+hold margin and the compact cores of the dual collector's units and dispatch
+modules, which their rows predate. The rows were run with two to four flow
+threads each, beside other flows and builds, so their run times are long.
 
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
 |---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
@@ -393,6 +393,20 @@ modules now have their cells packed in a core in the middle of the die (120
 um for the units module, 70 um for dispatch, `syn/config.mk`), and
 `syn/pre_cts.tcl` prints each corner's insertion delays. Neither has been laid
 out with that setting yet.
+
+`make pnr` gave the L1 unit layouts below, at 4 lanes and with the same
+rules and corners, each on the L1 RTL of this README. The rows marked not run
+have no layout yet.
+
+| Unit          | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
+|---------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
+| L1, csr       | da1a254 | 9,801 / 11,011            | 0      | 1,320      | 38              | +77                  | +45                 | 0   | 0        | 16             | pass    |
+| L1, resp      | 56f8d44 | 7,718 / 7,802             | 0      | 1,153      | 37              | +405                 | +38                 | 0   | 0        | 18             | pass    |
+| L1, req       | 56f8d44 | 17,421 / 16,833           | 0      | 2,328      | 38              | +829                 | +40                 | 0   | 0        | 28             | pass    |
+| L1, coalesce  |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| L1, lookup    |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| L1, data      |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| L1, mem       |         |                           |        |            |                 |                      |                     |     |          |                | not run |
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -512,8 +526,9 @@ been run since.
   of 1 and 2 with every resend one cycle after its reject. Four or more warps
   are not modelled, and the model picks the next holder when the hold starts,
   where the tag unit searches one cycle earlier.
-- The L1 has no layout yet. `make pnr` lays out its seven units at 4 lanes,
-  and their synthesis passes, but none has a layout result yet. The memory
+- The L1 layout is incomplete. `make pnr` lays out its seven units at 4 lanes,
+  and their synthesis passes. The control registers, the response unit and
+  the request intake pass, and the other four have not been laid out. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
   the tag array and the PRT, which do not shrink with the lane count, so they
   stay above the size that routes beside other runs on this machine. Their
