@@ -272,9 +272,9 @@ The table below lists every row with the result of its last recorded run.
      - killed
    * - L20
      - rtl/l1/yws_l1_data.sv
-     - 81
-     - ``row = {1'b0, cmd_d1.fill_row};``
-     - ``row = {1'b1, cmd_d1.fill_row};``
+     - 86
+     - ``row = {1'b0, SHARED_ROW_W'(cmd_d1.fill_row)};``
+     - ``row = {1'b1, SHARED_ROW_W'(cmd_d1.fill_row)};``
      - zero_to_one
      - data
      - top:random

@@ -83,7 +83,7 @@ module yws_l1_data
 
     always_comb begin
       if (fill_bank_d1[b]) begin
-        row = bank_row_t'(cmd_d1.fill_row);
+        row = {1'b0, SHARED_ROW_W'(cmd_d1.fill_row)};
       end else if (cmd_d1.shared) begin
         row = {1'b1, shared_row_d1[b]};
       end else begin
