@@ -263,10 +263,10 @@ was measured on. The sections that follow give the detail.
 | Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
 | L1 full-size synthesis                  | `make synth`          | `e297ca5`                   | no negative setup or hold slack after repair                |
 | Unit layouts                            | `make pnr`            | per row of the layout tables | 21 of 25 engine units and 3 of 7 L1 units pass             |
-| Line, branch and cover-point coverage   | `make coverage`       | `e60909b`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
-| Proofs                                  | `make formal`         | `e60909b`                   | 16 of 16, none bounded                                      |
+| Line, branch and cover-point coverage   | `make coverage`       | `47df0c3`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `47df0c3`                   | 28 of 28, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
-| Planted faults                          | `make mutants-check`  | `e60909b`                   | 57 of 58 recorded kills, M24 timed out (see below)          |
+| Planted faults                          | `make mutants-check`  | `47df0c3`, `0c41e20`        | 57 of 58 recorded kills, L20 killed again after (see below) |
 
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
@@ -450,32 +450,29 @@ clock. Before the hold repair the worst paths end on waiter-record write-data
 pins that the T2 access register drives directly, and the repair buffers 169
 of them.
 
-`.ci/run` was run on a clean clone of commit `e60909b` with an empty home
-directory, on a machine that was also running two or three layout flows and
-a full-size timing run. It took 76 minutes (lint, elaboration and tests 28,
-coverage under 1, planted faults beside the proofs 46) and closed with 392
-passed and 1 failed. The failure was the planted fault M24, which the cycle
-watchdog of the collector unit test kills. Its build carried the coverage
-counters of the test builds, and beside the proofs at a lower priority its
-run passed the wall-clock limit of 900 s before the watchdog's 200,000
-cycles. Unit rows are now built without coverage, the limit is 1,800 s and
-the collector test's watchdog fires after 80,000 cycles, more than twice its
-longest passing run (31,575 cycles). After that change the collector unit
-test passed, M24 was killed in 408 s, and of the 48 unit rows run again in
-the check mode of `dv/tools/mutants`, 42 were killed and none survived when this README
-was written, with 6 still running. The 10 top-level L1 rows, whose builds did
-not change, were all killed in the run above. The whole of `.ci/run` has not
-been run since.
+`.ci/run` was run on a clean clone of commit `47df0c3` with an empty home
+directory, on a machine that was also running two layout flows. It took 54
+minutes (lint, elaboration and tests 21, coverage under 1, planted faults
+beside the proofs 31) and closed with 623 passed and 1 failed. The failure
+was the planted fault L20, whose line an earlier change to the data array had
+rewritten, so the fault no longer applied. The line now carries its
+cache-half bit again, in a form that holds at every set count, and L20 was
+then killed in 192 s when `dv/tools/mutants run --check` was run on that row
+alone. The whole of `.ci/run` has not been run since.
 
-| Check                                             | Result on `e60909b`                           |
+| Check                                             | Result on `47df0c3`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
 | `make test`, engine: 11 unit and 182 top-level    | 193 passed, 0 failed                          |
-| `make test`, L1: 7 unit and 107 top-level runs    | 114 passed, 0 failed                          |
+| `make test`, L1: 12 unit and 321 top-level runs   | 333 passed, 0 failed                          |
 | `make coverage`, engine                           | lines 100.0 % (350 of 350), branches 99.7 % (345 of 346), 23 of 23 cover points |
-| `make coverage`, L1                               | lines 98.8 % (244 of 247), branches 98.8 % (330 of 334), 94 of 94 cover points |
-| `make formal`, 9 engine and 7 L1 proofs           | 16 passed, 0 failed, none bounded             |
-| `make mutants-check`, 29 engine and 29 L1 rows    | 57 killed, M24 timed out                      |
+| `make coverage`, L1                               | lines 98.8 % (248 of 251), branches 98.8 % (334 of 338), 94 of 94 cover points |
+| `make formal`, 9 engine and 19 L1 proofs          | 28 passed, 0 failed, none bounded             |
+| `make mutants-check`, 29 engine and 29 L1 rows    | 57 killed, L20 no longer applied (see above)  |
+
+The L1 top-level runs are the list at 32 lanes, at 4 lanes and at the layout
+sizes, and the 12 unit runs are the ten L1 unit testbenches and the lookup and
+memory-interface testbenches at the layout sizes.
 
 ## Known issues
 
@@ -528,7 +525,10 @@ been run since.
   where the tag unit searches one cycle earlier.
 - The L1 layout is incomplete. `make pnr` lays out its seven units at 4 lanes,
   and their synthesis passes. The control registers, the response unit and
-  the request intake pass, and the other four have not been laid out. The memory
+  the request intake pass. The coalescer and the data array runs were stopped
+  in routing when the machine ran out of memory beside a test run, so they
+  have no result, and the lookup and the memory interface have not been laid
+  out. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
   the tag array and the PRT, which do not shrink with the lane count, so they
   stay above the size that routes beside other runs on this machine. Their
@@ -572,9 +572,8 @@ been run since.
   `MEM_DEPTH` writes unacknowledged, so the memory interface's layout build
   allows 1,021, and the tests follow that rule.
 - `.ci/run` has not been shown to finish within 45 minutes. Its last run
-  took 76 minutes on a machine that was also running layout flows, and no run
-  has been made on an otherwise idle machine since the builds were shared
-  between tests and coverage.
+  took 54 minutes on a machine that was also running two layout flows, and no
+  run has been made on an otherwise idle machine.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
   flow's port buffering and `repair_design`.
