@@ -49,9 +49,10 @@ if { [current_design] in {yws_single yws_dual yws_l1} } {
   # yws_reset_sync, so no path from the port is timed.
   set_false_path -from [get_ports rst_n]
 
-  # The synchronized reset is one unbuffered net to every flop until placement
-  # buffers it, so its recovery, removal and output paths are left out of
-  # synthesis timing and placement. The layout flow removes this exception
-  # before clock tree synthesis (pre_cts.tcl), so they are timed from there.
+  # The synchronized reset is one unbuffered net to every flop and to its
+  # data loads until it is buffered, so the mapped netlist leaves its paths
+  # out. syn/synth.sh removes this exception once repair_design has buffered
+  # the net, and the layout flow before clock tree synthesis (pre_cts.tcl),
+  # so recovery, removal and the data paths are timed from there.
   set_false_path -from [get_cells -hierarchical *u_reset_sync*]
 }
