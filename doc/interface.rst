@@ -93,9 +93,9 @@ Field         Bits  Meaning
 ``ws_cta_launch_ready_x`` depends only on the state of the slot named by
 ``cta_ws_launch_x.warp`` and is high when that slot is free and no launch of it
 is still being applied. A launch that names a busy slot therefore waits until
-the slot's retire record has been taken. A launch taken in cycle ``t`` is
-applied in cycle ``t + 1``, and the warp's first fetch request comes no earlier
-than cycle ``t + 2``. The
+the cycle after the slot's retire record is taken. A launch taken in cycle
+``t`` is applied in cycle ``t + 1``, and the warp's first fetch request comes no
+earlier than cycle ``t + 2``. The
 allocation ``reg_base + ceil(reg_count / NUM_BANKS)`` must not exceed
 ``BANK_ROWS``, and the allocations of resident warps must not overlap. The block
 does not check either rule.
@@ -136,7 +136,8 @@ opaque to the fetch unit, which must return it unchanged with the micro-op
 stored at that PC. Responses for one warp must return in request order.
 Responses for different warps may return in any order. The block issues at most
 one request per cycle per scheduler and never has more than two requests of one
-warp outstanding. A response is accepted in the cycle it is offered.
+warp outstanding. A request is held, with its record, until it is taken. A
+response is accepted in the cycle it is offered.
 
 Fetch runs ahead sequentially along the PC. A taken branch, a divergence or a
 reconvergence pop redirects the warp, and every response still in flight for it
@@ -383,9 +384,9 @@ branch is resolved. In every case the faulting instruction and everything
 younger have no effect, and older instructions complete.
 
 A finished or faulted warp stops issuing and drains until it holds no collector
-unit, no pending write and no fetch in flight. It then offers its retire record
-and its slot becomes free when the record is taken. Faults are also entered in
-the fault log (section 7).
+unit, no pending write and no fetch in flight. It then offers its retire record,
+and its slot is free from the cycle after the record is taken. Faults are also
+entered in the fault log (section 7).
 
 5. Contention and Ordering
 ==========================
@@ -450,13 +451,30 @@ Offset  Name               Type  Content
 ======= ================== ===== ======================================================
 
 The protocol error kinds are 0 for a writeback to a free entry, 1 for an accept
-with no request outstanding and 2 for a credit overflow. When both sources
-report in one cycle the count rises by two and the collector's kind is kept.
+with no request outstanding and 2 for a credit overflow. The collector reports
+kinds 1 and 2, and the writeback unit reports kind 0. A writeback error shows in
+``PERR_INFO`` from the third cycle after its transfer. An accept or credit error
+shows from the fourth cycle after its pulse, because the pulse is registered
+first. The errors of one source that first show in one cycle add one to the
+count, whatever the number of its ports and inputs in error. Two credit
+overflows in one cycle therefore count one, and six writebacks to free entries
+in two cycles count two. When errors of both sources first show in one cycle
+the count rises by two and the collector's kind is kept (an accept error in
+cycle ``t`` and a writeback error in cycle ``t + 1`` count two with kind 1).
+
 ``FAULT_CLEAR`` clears ``FAULT_COUNT``, ``FAULT_INFO``, ``FAULT_PC`` and
-``PERR_INFO``. An event reaches the counters, and a protocol error reaches
-``PERR_INFO``, two cycles after it happens, and ``COUNT_CLEAR`` drops the events
-counted in its own cycle. An address that is
-not a multiple of four is unmapped.
+``PERR_INFO``. Written in cycle ``C``, it clears the protocol errors that show
+by cycle ``C + 1`` and keeps those that show later. An accept error in cycle
+``A`` is kept by a clear in cycle ``A + 2`` and cleared by one in cycle
+``A + 3``.
+
+An event reaches the counters two cycles after it happens. ``COUNT_CLEAR``
+written in cycle ``C`` drops every event of cycle ``C`` and earlier and counts
+every later one. An accept response is registered first and is an event of the
+cycle after its transfer, so an accept response with rejected lanes taken in
+cycle ``C`` is still counted in ``REPLAYS``. When the write keeps
+``COUNT_ENABLE`` set, ``CYCLES`` read in cycle ``C + k`` returns ``k - 2`` for
+``k`` of 2 or more. An address that is not a multiple of four is unmapped.
 
 The mean collection latency is ``COLLECT_SUM / COLLECT_COUNT``. It is counted
 from the cycle a collector unit is allocated to the cycle in which its last
