@@ -15,8 +15,10 @@ them.
 
 The front port speaks the LDST protocol of the issue engine, with credit-based
 requests, one accept response per request in request order carrying a mask of
-rejected lanes, and load writebacks with valid/ready. The block can therefore take the place of
-the LDST model of the Yucay-WS Interface Specification. The back port is a
+rejected lanes, and load writebacks with valid/ready. The block can therefore
+take the place of the LDST model of the Yucay-WS Interface Specification for
+loads that have a destination. A load without one must not be sent to the
+block, because every load is written back (section 2.4). The back port is a
 line-oriented request and response interface towards an L2 slice or a memory.
 The block has one clock (``clk``) and one active-low asynchronous reset
 (``rst_n``), and it is built and tested without the issue engine.
@@ -434,9 +436,10 @@ Requests are processed in the order they are sent. Each request is split into
 accesses, one per line for a global request and one per shared pass, and all
 accesses of one request are decided before any access of the next request.
 Fills and waiter replays may come between them, but they make no decisions.
-Reads and writes reach the memory request port in decision order. A request
-with no performed lane, or an undefined opcode, takes one empty access so that
-its accept response stays in order.
+The accesses of a global request are formed in the order of their lowest
+lanes. Reads and writes reach the memory request port in decision order. A
+request with no performed lane, or an undefined opcode, takes one empty access
+so that its accept response stays in order.
 
 5.2 Load values
 ---------------
@@ -744,12 +747,13 @@ replays or write acknowledgements, so none can close a cycle of waits.
   decided request never meets a full FIFO and a miss or a store is never
   rejected or dropped for lack of space. An unused slot is returned at the
   decision. Slots free as the memory request port drains, and none is given
-  while more than 1,015 writes are unacknowledged.
+  while more than 1,015 writes are unacknowledged, so at most 1,023 writes are
+  ever unacknowledged.
 * A FENCE waits for acknowledgements (section 5.3).
 
 A writeback record is reserved for every load between formation and decision,
-so a full writeback port never keeps a request from being decided and
-accepted.
+so a request, once formed, is decided and accepted while the writeback port is
+stalled. New loads and replays wait while all ``RECORDS`` records are taken.
 
 7.4 Fill bound
 --------------
@@ -780,8 +784,8 @@ Cause Name                       Case and action                             Log
 1     ``ERROR_WINDOW``           Shared lane out of its window. Same action. warp, tag, lane, lane address
 2     ``ERROR_OPCODE``           Undefined opcode. Every requested lane is   warp, tag, lane 0, address 0
                                  accepted and nothing happens.
-3     ``ERROR_FILL``             Fill with ``error`` set. The data is        address of the line, others 0
-                                 written and delivered to the waiters, and
+3     ``ERROR_FILL``             Fill with ``error`` set. The data is        byte address of the line
+                                 written and delivered to the waiters, and   (line x 128), others 0
                                  the sectors stay invalid.
 4     ``ERROR_FILL_PROTOCOL``    Fill naming an entry with no read           all zero
                                  outstanding, or a sector not requested or
@@ -794,12 +798,31 @@ Cause Name                       Case and action                             Log
 ===== ========================== =========================================== ================================
 
 A request with address errors logs one error, for its lowest lane with an
-error. The cause is ``ERROR_MISALIGNED`` when that lane is misaligned and
-``ERROR_WINDOW`` otherwise, and every lane with an error is handled as the
-table says. When errors of several sources arrive in one cycle, every one is
-counted, and the log takes the request error first, then the fill error, then
-the acknowledge error. ``l1_irq_error_x`` rises in the cycle after the log
-takes an error and stays high until the log is cleared.
+error, and counts as one error of the cause it logs. The cause is
+``ERROR_MISALIGNED`` when that lane is misaligned and ``ERROR_WINDOW``
+otherwise, and every lane with an error is handled as the table says.
+
+An error arrives at the log a few cycles after the port transfer that causes
+it. It is counted, and can be logged, at the end of the cycle in which it
+arrives. The cycle of arrival for a transfer in cycle ``t`` is listed below.
+
+============================ ========================= ===========
+Source                       Transfer in cycle ``t``   Arrival
+============================ ========================= ===========
+Request (causes 0 to 2)      Request sent              ``t + 3``
+Fill (causes 3 and 4)        Fill taken                ``t + 4``
+Acknowledge (causes 5 and 6) Acknowledgement           ``t + 1``
+============================ ========================= ===========
+
+The request figure holds when no earlier request holds the request up in the
+request queue or at formation, and the fill figure when the fill buffer is
+empty before the fill and no access holds the fill back (section 7.4). Each
+cycle of such a wait delays the arrival by one cycle.
+
+When errors of several sources arrive in one cycle, every one is counted, and
+the log takes the request error first, then the fill error, then the
+acknowledge error. ``l1_irq_error_x`` rises in the cycle after the log takes
+an error and stays high until the log is cleared.
 
 9. Control Registers
 ====================
