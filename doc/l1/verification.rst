@@ -198,7 +198,7 @@ Test                     Content
 ``victim_after_hit``     Hits on every way of a set, then misses that take every way, and the hits read the old lines
 ``fill_race_sweep``      A store, load, bypass load or FENCE sent one cycle later on every pass, meeting the read, the fill, the replay and the retirement
 ``closed_entry_fills``   Two reads of one entry filled in either order around a store, then a bypass load that closes a valid line
-``write_ack_limit``      Stores stop at 1,016 unacknowledged writes, and a FENCE behind them waits for every acknowledgement
+``write_ack_limit``      With acknowledgements held, writes stop with 1,016 to 1,024 unacknowledged, and a FENCE behind them waits for every acknowledgement
 ``errors_same_cycle``    Request, fill and acknowledge errors placed to reach the log in one cycle or in nearby cycles, and an acknowledge error swept across an ``ERROR_CLEAR``
 ======================== ===================================================================================
 
