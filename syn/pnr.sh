@@ -165,10 +165,18 @@ if grep -nE "^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|se
   fail "timing exception in $results/6_final.sdc"
 fi
 
-# The port budget must have reached the final constraints
-latency_line=$(grep -E "^set_clock_latency -source .*clk_io" "$results/6_final.sdc" || true)
-[[ -n $latency_line ]] || fail "no clk_io source latency in $results/6_final.sdc"
-echo "$latency_line" > "$work/io_latency"
+# The port budget must have reached the final constraints. A unit with flops
+# takes every port delay from its reference pin, a unit without keeps clk_io.
+budget_line=$(grep -hE "^pre_cts: (port delays from|no clocked flops)" "$logs/4_1_cts.log" | tail -n 1 || true)
+[[ -n $budget_line ]] || fail "no port budget line in $logs/4_1_cts.log"
+if [[ $budget_line == "pre_cts: port delays from"* ]]; then
+  grep -qE "^set_(input|output)_delay .*-reference_pin" "$results/6_final.sdc" \
+    || fail "no port delay from the reference pin in $results/6_final.sdc"
+  if grep -qE "^set_(input|output)_delay .*clk_io" "$results/6_final.sdc"; then
+    fail "port delays still on clk_io in $results/6_final.sdc"
+  fi
+fi
+echo "$budget_line" > "$work/io_budget"
 
 wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
@@ -234,12 +242,16 @@ puts "== tns"
 report_tns -max
 report_tns -min
 
-puts "== setup WC paths"
-report_checks -path_delay max -scenes WC -format end -group_path_count 10
-puts "== hold BC paths"
-report_checks -path_delay min -scenes BC -format end -group_path_count 10
+foreach corner {WC BC} {
+  puts "== setup \$corner paths"
+  report_checks -path_delay max -scenes \$corner -format end -group_path_count 10
+  puts "== hold \$corner paths"
+  report_checks -path_delay min -scenes \$corner -format end -group_path_count 10
+}
 report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout} > $paths
 report_checks -path_delay min -scenes BC -group_path_count 5 >> $paths
+report_checks -path_delay min -scenes WC -group_path_count 5 >> $paths
+report_checks -path_delay max -scenes BC -group_path_count 5 >> $paths
 puts "== end"
 EOF
 

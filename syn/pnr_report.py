@@ -120,8 +120,9 @@ def read_sta(path):
     if "tns_max" not in result or "tns_min" not in result:
         raise ReportError("tns missing")
 
-    result["setup_paths"] = need(found, "setup WC paths")
-    result["hold_paths"] = need(found, "hold BC paths")
+    for corner in CORNERS:
+        result[f"setup_paths_{corner}"] = need(found, f"setup {corner} paths")
+        result[f"hold_paths_{corner}"] = need(found, f"hold {corner} paths")
     return result
 
 
@@ -223,7 +224,8 @@ def read_run_time(logs):
 
 COLUMNS = (
     ("Unit", 22), ("Cells synth", 11), ("Cells layout", 12), ("Macros", 6), ("Area um2", 9),
-    ("Util %", 6), ("WNS WC ps", 9), ("TNS ps", 9), ("Hold BC ps", 10), ("DRC", 5),
+    ("Util %", 6), ("Setup WC", 8), ("Setup BC", 8), ("Hold WC", 8), ("Hold BC", 8),
+    ("TNS ps", 9), ("THS ps", 9), ("DRC", 5),
     ("Unrouted", 8), ("Time min", 8), ("Result", 0),
 )
 
@@ -258,10 +260,11 @@ def judge(args):
         problems.append(f"{sta['unrouted']} unrouted nets")
     if drc:
         problems.append(f"{drc} router DRC violations")
-    if sta["slack_max_WC"] < 0:
-        problems.append(f"setup slack {sta['slack_max_WC']} ps at WC")
-    if sta["slack_min_BC"] < 0:
-        problems.append(f"hold slack {sta['slack_min_BC']} ps at BC")
+    for corner in CORNERS:
+        if sta[f"slack_max_{corner}"] < 0:
+            problems.append(f"setup slack {sta[f'slack_max_{corner}']} ps at {corner}")
+        if sta[f"slack_min_{corner}"] < 0:
+            problems.append(f"hold slack {sta[f'slack_min_{corner}']} ps at {corner}")
     if missing_delays:
         problems.append(f"ports without min or max delay: {missing_delays[:5]}")
     verdict = "FAIL " + "; ".join(problems) if problems else "PASS"
@@ -287,17 +290,20 @@ def judge(args):
     ]
     details = [f"== {args.top} layout at 2,200 ps"]
     details += [f"{label:44} {value}" for label, value in rows]
-    details.append("== worst setup endpoints, WC")
-    details += [line for line in sta["setup_paths"] if line.strip()]
-    details.append("== worst hold endpoints, BC")
-    details += [line for line in sta["hold_paths"] if line.strip()]
+    for corner in CORNERS:
+        details.append(f"== worst setup endpoints, {corner}")
+        details += [line for line in sta[f"setup_paths_{corner}"] if line.strip()]
+        details.append(f"== worst hold endpoints, {corner}")
+        details += [line for line in sta[f"hold_paths_{corner}"] if line.strip()]
     details.append(f"full worst paths in {args.paths}")
     details.append(verdict)
     Path(args.details).write_text("\n".join(details) + "\n")
 
     line = row([f"{args.variant} {args.top}", synth_cells, sta["cells"], sta["macros"],
-                f"{sta['area']:.0f}", f"{sta['utilization']:.1f}", f"{sta['slack_max_WC']:.1f}",
-                f"{sta['tns_max']:.1f}", f"{sta['slack_min_BC']:.1f}", drc, sta["unrouted"],
+                f"{sta['area']:.0f}", f"{sta['utilization']:.1f}",
+                *(f"{sta[f'slack_{delay}_{corner}']:.1f}"
+                  for delay in ("max", "min") for corner in CORNERS),
+                f"{sta['tns_max']:.1f}", f"{sta['tns_min']:.1f}", drc, sta["unrouted"],
                 f"{wall / 60:.1f}", verdict])
     return line, not problems
 

@@ -6,74 +6,112 @@
 # Port-delay budget
 # ============================================================================
 
-# Once the tree is built, and before its hold and setup repair, the virtual
-# clock clk_io gets as source latency the midpoint of this block's rising-edge
-# insertion delays. A neighbouring block's flops are clocked through a tree of
-# the same depth, so the port delays keep their share of the cycle relative to
-# the flops they meet. The latency is set with -source because a virtual
-# clock's network latency is dropped after the tree is built.
-#
-# The latency report without a corner gives the earliest delay at any corner
-# and the latest at any corner, here the earliest flop at BC and the latest
-# at WC, and one latency serves both corners. Each corner's own range is
-# printed as well, because a deep tree puts the midpoint well above the BC
-# delays and well below the WC delays.
-proc yws_io_latency_set {} {
+# Share of the cycle taken by the neighbouring blocks, as in constraints.sdc
+set yws_io_share_max 0.30
+set yws_io_share_min 0.05
+
+# Range of rising-edge insertion delays, over all corners or at one scene
+proc yws_clock_range { clock args } {
+  sta::redirect_string_begin
+  report_clock_latency -clocks $clock {*}$args
+  set text [sta::redirect_string_end]
+  if { ![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+)\s+latency} $text -> low high] } {
+    error "pre_cts: no rising-edge latency in the clock latency report $args:\n$text"
+  }
+  return [list $low $high]
+}
+
+# Once the tree is built, and before its hold and setup repair, the port
+# delays are moved from the ideal virtual clock clk_io to clk itself, taken
+# at the clock pin of the flop nearest the middle of the tree at both corners.
+# A neighbouring block's flops are clocked through a tree like this one, so
+# every port path then sees that block's clock arrive at each corner's own
+# mid-tree delay, and the 5 % and 30 % keep their share of the cycle. One
+# source latency on clk_io cannot do this, because it serves both corners.
+proc yws_io_budget_set {} {
+  global yws_io_share_max yws_io_share_min
+  set clock [get_clocks clk]
+  set_propagated_clock $clock
+  estimate_parasitics -placement
+
+  # Flop clock pins, macros left out
+  set flops {}
+  foreach pin [all_registers -clock $clock -rise_clock -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if { ![string match "fake*" [get_property $cell ref_name]] } {
+      lappend flops $pin
+    }
+  }
+
   # A unit without flops has no tree, and its port paths run from clk_io to
-  # clk_io
-  if { [llength [all_registers -clock [get_clocks clk]]] == 0 } {
-    set_clock_latency -source 0 [get_clocks clk_io]
-    puts "pre_cts: no clocked cells, clk_io source latency 0"
+  # clk_io on the ideal clock
+  if { [llength $flops] == 0 } {
+    puts "pre_cts: no clocked flops, port delays stay on the ideal clk_io"
     return
   }
 
-  sta::redirect_string_begin
-  report_clock_latency -clocks [get_clocks clk]
-  set text [sta::redirect_string_end]
+  lassign [yws_clock_range $clock -scenes WC] wc_low wc_high
+  lassign [yws_clock_range $clock -scenes BC] bc_low bc_high
+  set wc_middle [expr { ($wc_low + $wc_high) / 2.0 }]
+  set bc_middle [expr { ($bc_low + $bc_high) / 2.0 }]
 
-  if { ![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+)\s+latency} $text -> lo hi] } {
-    error "pre_cts: no rising-edge latency in the clock latency report:\n$text"
-  }
-  set latency [expr { ($lo + $hi) / 2.0 }]
-  set_clock_latency -source $latency [get_clocks clk_io]
-  puts [format "pre_cts: clk insertion delay %.1f to %.1f, clk_io source latency %.1f" \
-          $lo $hi $latency]
-
-  # Range at each corner
-  foreach scene [get_scenes] {
-    sta::redirect_string_begin
-    report_clock_latency -clocks [get_clocks clk] -scenes $scene
-    set text [sta::redirect_string_end]
-    if { ![regexp {rise -> rise.*?\n\s*([0-9.]+)\s+([0-9.]+)\s+latency} $text -> lo hi] } {
-      error "pre_cts: no rising-edge latency at $scene in the clock latency report:\n$text"
+  # The latest arrival of a pin is its WC one, the earliest its BC one
+  set reference {}
+  set best_distance {}
+  foreach pin $flops {
+    set wc [get_property $pin arrival_max_rise]
+    set bc [get_property $pin arrival_min_rise]
+    set distance [expr { abs($wc - $wc_middle) + abs($bc - $bc_middle) }]
+    if { $best_distance eq {} || $distance < $best_distance } {
+      set best_distance $distance
+      set reference $pin
+      set reference_wc $wc
+      set reference_bc $bc
     }
-    puts [format "pre_cts: clk insertion delay at %s %.1f to %.1f" $scene $lo $hi]
   }
+
+  # Port delays from the reference pin
+  set period [get_property $clock period]
+  set delay_max [expr { $yws_io_share_max * $period }]
+  set delay_min [expr { $yws_io_share_min * $period }]
+  set inputs [all_inputs -no_clocks]
+  set outputs [all_outputs]
+  unset_input_delay -clock [get_clocks clk_io] $inputs
+  unset_output_delay -clock [get_clocks clk_io] $outputs
+  set_input_delay  -clock $clock -reference_pin $reference -max $delay_max $inputs
+  set_input_delay  -clock $clock -reference_pin $reference -min $delay_min $inputs
+  set_output_delay -clock $clock -reference_pin $reference -max $delay_max $outputs
+  set_output_delay -clock $clock -reference_pin $reference -min $delay_min $outputs
+
+  puts [format "pre_cts: clk insertion delay at WC %.1f to %.1f, at BC %.1f to %.1f" \
+          $wc_low $wc_high $bc_low $bc_high]
+  puts [format "pre_cts: port delays from %s, clock arrival %.1f at WC and %.1f at BC" \
+          [get_full_name $reference] $reference_wc $reference_bc]
 }
 
 rename clock_tree_synthesis yws_flow_clock_tree_synthesis
 proc clock_tree_synthesis { args } {
   yws_flow_clock_tree_synthesis {*}$args
-  yws_io_latency_set
+  yws_io_budget_set
 }
 
 # ============================================================================
-# Synchronized reset, variant tops only
+# Synchronized reset, tops only
 # ============================================================================
 
 # Placement has buffered the synchronized reset, so the exception on the
-# synchronizer is removed here and recovery, removal and the ws_env_rst_n
-# output are timed by clock tree synthesis, routing and the final report.
-if { [current_design] in {yws_single yws_dual} } {
+# synchronizer is removed here and recovery, removal and its data paths are
+# timed by clock tree synthesis, routing and the final report.
+if { [current_design] in {yws_single yws_dual yws_l1} } {
   set sync_cells [get_cells -hierarchical *u_reset_sync*]
   if { [llength $sync_cells] == 0 } {
     error "pre_cts: no reset synchronizer cells found"
   }
   unset_path_exceptions -from $sync_cells
 
-  set env_paths [find_timing_paths -to [get_ports ws_env_rst_n] -path_delay max]
-  if { [llength $env_paths] == 0 } {
-    error "pre_cts: ws_env_rst_n is still untimed after removing the exception"
+  set reset_paths [find_timing_paths -from $sync_cells -path_delay max]
+  if { [llength $reset_paths] == 0 } {
+    error "pre_cts: no path from the reset synchronizer is timed after removing the exception"
   }
   puts "pre_cts: exception on [llength $sync_cells] synchronizer cells removed"
 }
