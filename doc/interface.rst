@@ -147,7 +147,7 @@ redirect of its warp, or in the cycle before, is discarded. The fetch unit
 never sees a cancellation and must answer every request.
 
 Each warp has two instruction slots. A slot is reserved when its request is
-taken and freed when its instruction issues. When an issue frees a slot in
+offered and freed when its instruction issues. When an issue frees a slot in
 cycle ``t``, the instruction fetched into that slot issues no earlier than
 cycle ``t + L + 5``, where ``L`` is the fetch latency from the request handshake
 to the response. A warp alone therefore sustains at most two instructions every

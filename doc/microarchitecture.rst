@@ -87,7 +87,7 @@ cycle. Such a request carries the old epoch and is dropped on return, while the
 restart takes the fetch PC, the epoch and the slots and the request still
 counts in flight.
 
-A slot is reserved when its request is taken and freed when its instruction
+A slot is reserved when its request is offered and freed when its instruction
 issues. When an issue frees a slot in cycle t, the instruction fetched into it
 issues no earlier than cycle t + L + 5, where L is the fetch latency, so a warp
 alone sustains at most two instructions every L + 5 cycles.

@@ -254,7 +254,8 @@ the writeback queue once its last access's data is in and its accept response
 has left the port, or, for a replay's own record, once its data is in. A
 record with no lanes is freed without a writeback. Records leave in release
 order. Because a record is reserved at C for every load between C and T2, a
-full writeback port never keeps a request from reaching T2 or being accepted.
+request that has passed C reaches T2 and is accepted while the writeback port
+is stalled. New loads and replays wait at C while every record is taken.
 
 9. Storage
 ==========

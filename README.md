@@ -129,8 +129,9 @@ Features:
   fills of every requested sector in one beat, one replay per cycle, and a
   store that closes an entry so that no younger load sees data fetched before
   it.
-- Writeback records reserved for every load between C and T2, so a stalled
-  writeback port never keeps a request from being accepted.
+- Writeback records reserved for every load between C and T2, so a request
+  that has passed C is decided and accepted while the writeback port is
+  stalled. New loads and replays wait while all `RECORDS` records are taken.
 - A progress hold that passes among the warps rejected for a resource in warp
   order and keeps one entry, one waiter and one way of its set for the holder,
   while other warps allocate from the rest, so every rejected warp completes
@@ -568,9 +569,10 @@ memory-interface testbenches at the layout sizes.
   where that unit's own layout keeps 32. The L1 gate-level run still uses
   `ops_each`.
 - The specification gives the limit of unacknowledged writes, 1,015, for the
-  default memory FIFO depth only. The block keeps at most 1,023 less
-  `MEM_DEPTH` writes unacknowledged, so the memory interface's layout build
-  allows 1,021, and the tests follow that rule.
+  default memory FIFO depth only. No memory request slot is given while more
+  than 1,023 less `MEM_DEPTH` writes are unacknowledged, so at most 1,023 are
+  ever unacknowledged. The memory interface's layout build, with a FIFO of
+  depth 2, gives no slot above 1,021, and the tests follow that rule.
 - `.ci/run` has not been shown to finish within 45 minutes. Its last run
   took 54 minutes on a machine that was also running two layout flows, and no
   run has been made on an otherwise idle machine.
