@@ -712,7 +712,7 @@ Fault                                           Tasks that fail                 
 A merge takes no waiter                         ``l1_prt_waiters_16``, ``l1_prt_unit_16``    ``a_fv_prt_waiter_free``, ``a_fv_prt_waiter_total``
 A merge does not link the old tail              ``l1_prt_waiters_16``                        ``a_fv_prt_list_link``
 The last flag of a step compares with the head  ``l1_prt_unit_16``                           ``a_fv_prt_offer``
-The lowest complete entry is always first      ``l1_prt_turns_16``                          ``a_fv_prt_replay_turn``
+The lowest complete entry is always first       ``l1_prt_turns_16``                          ``a_fv_prt_replay_turn``
 The T1 match ignores a retirement at T2         ``l1_prt_lines_16``                          ``a_match_forwarded``
 The tail moves only on an allocation            ``l1_prt_entries_16``                        ``a_fv_prt_list_tail``
 A waiter is freed at T1 instead of T2           ``l1_prt_waiters_16``, ``l1_prt_unit_16``    ``a_fv_prt_waiter_free``, ``a_fv_prt_waiter_total``
