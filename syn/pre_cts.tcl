@@ -7,8 +7,8 @@
 # ============================================================================
 
 # Share of the cycle taken by the neighbouring blocks, as in constraints.sdc
-set yws_io_share_max 0.30
-set yws_io_share_min 0.05
+set ::yws_io_share_max 0.30
+set ::yws_io_share_min 0.05
 
 # Range of rising-edge insertion delays, over all corners or at one scene
 proc yws_clock_range { clock args } {
@@ -29,14 +29,13 @@ proc yws_clock_range { clock args } {
 # mid-tree delay, and the 5 % and 30 % keep their share of the cycle. One
 # source latency on clk_io cannot do this, because it serves both corners.
 proc yws_io_budget_set {} {
-  global yws_io_share_max yws_io_share_min
   set clock [get_clocks clk]
   set_propagated_clock $clock
   estimate_parasitics -placement
 
   # Flop clock pins, macros left out
   set flops {}
-  foreach pin [all_registers -clock $clock -rise_clock -edge_triggered -clock_pins] {
+  foreach pin [all_registers -rise_clock $clock -edge_triggered -clock_pins] {
     set cell [get_cells -of_objects $pin]
     if { ![string match "fake*" [get_property $cell ref_name]] } {
       lappend flops $pin
@@ -72,8 +71,8 @@ proc yws_io_budget_set {} {
 
   # Port delays from the reference pin
   set period [get_property $clock period]
-  set delay_max [expr { $yws_io_share_max * $period }]
-  set delay_min [expr { $yws_io_share_min * $period }]
+  set delay_max [expr { $::yws_io_share_max * $period }]
+  set delay_min [expr { $::yws_io_share_min * $period }]
   set inputs [all_inputs -no_clocks]
   set outputs [all_outputs]
   unset_input_delay -clock [get_clocks clk_io] $inputs

@@ -16,7 +16,7 @@ work=$root/build/syn/$variant
 export TMPDIR=/tmp
 
 fail() {
-  echo "synth $variant: $*" >&2
+  echo "FAIL yws_$variant: $*"
   exit 1
 }
 
@@ -78,12 +78,127 @@ latch_cells=$(awk '$NF ~ /^D[HL]Lx[0-9]_ASAP7/ {count += $1} END {print count + 
 echo "latch cells: $latch_cells"
 
 # ============================================================================
-# Timing
+# Timing procedures
 # ============================================================================
 
 wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
 [[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries from the flow"
+
+figures_tcl=$work/figures.tcl
+reset_paths=$work/reset_paths.rpt
+cat > "$figures_tcl" << 'EOF'
+# Figure lines read by synth.sh, in ps
+proc yws_slack { value } {
+  if { abs($value) > 1e20 } {
+    return none
+  }
+  return [format "%.2f" $value]
+}
+
+proc yws_figures { step } {
+  foreach corner {WC BC} {
+    foreach {check min_max} {setup max hold min} {
+      set worst [sta::worst_slack -$min_max -scene $corner]
+      set total [sta::total_negative_slack -$min_max -scene $corner]
+      puts "figure $step $corner $check [yws_slack $worst] [yws_slack $total]"
+    }
+  }
+}
+
+proc yws_worst_paths { step } {
+  foreach corner {WC BC} {
+    foreach {check min_max} {setup max hold min} {
+      puts "== $step $check $corner"
+      report_checks -path_delay $min_max -scenes $corner -format end -group_path_count 5
+    }
+  }
+}
+
+# Async pins by cell, and the recovery and removal arcs of each cell in
+# every library that holds it
+proc yws_reset_arcs {} {
+  global sta_recovery_removal_checks_enabled
+  set sta_recovery_removal_checks_enabled 1
+  puts "recovery and removal checks enabled: $sta_recovery_removal_checks_enabled"
+
+  set pins {}
+  foreach pin [all_registers -async_pins] {
+    set cell [get_cells -of_objects $pin]
+    dict incr pins "[get_property $cell ref_name] [get_property $pin lib_pin_name]"
+  }
+  if { [dict size $pins] == 0 } {
+    error "no asynchronous set or reset pin in the design"
+  }
+
+  dict for {key count} $pins {
+    lassign $key ref port
+    set lib_cells [get_lib_cells -quiet */$ref]
+    if { [llength $lib_cells] < 2 } {
+      error "$ref is not in both corner libraries"
+    }
+    foreach lib_cell $lib_cells {
+      set roles {}
+      foreach arc_set [$lib_cell timing_arc_sets] {
+        set role [$arc_set role]
+        if { [get_name [$arc_set to]] eq $port && $role in {recovery removal} } {
+          lappend roles "[get_name [$arc_set from]] -> $port $role"
+        }
+      }
+      set roles [lsort -unique $roles]
+      puts "reset arcs: [get_full_name $lib_cell] $port ($count pins): [join $roles {, }]"
+      if { [lsearch -glob $roles "* recovery"] < 0 || [lsearch -glob $roles "* removal"] < 0 } {
+        error "[get_full_name $lib_cell] has no recovery or no removal arc to $port"
+      }
+    }
+  }
+}
+
+# Worst recovery, removal, setup and hold slack of the paths that start at
+# the synchronizer, with the worst path of each written to the report
+proc yws_reset_figures { step sync_cells report } {
+  foreach corner {WC BC} {
+    array unset worst
+    array unset worst_pin
+    foreach min_max {max min} {
+      set path_ends [find_timing_paths -from $sync_cells -path_delay $min_max \
+                       -scenes $corner -group_path_count 10]
+      foreach path_end $path_ends {
+        set role [$path_end check_role]
+        if { $role in {recovery removal} } {
+          set check $role
+        } elseif { $min_max eq "max" } {
+          set check setup
+        } else {
+          set check hold
+        }
+        set slack [sta::time_sta_ui [$path_end slack]]
+        if { ![info exists worst($check)] || $slack < $worst($check) } {
+          set worst($check) $slack
+          set worst_pin($check) [$path_end pin]
+        }
+      }
+    }
+
+    foreach {check min_max} {recovery max removal min setup max hold min} {
+      if { ![info exists worst($check)] } {
+        puts "figure $step $corner reset_$check none"
+        continue
+      }
+      puts "figure $step $corner reset_$check [yws_slack $worst($check)]"
+      set stream [open $report a]
+      puts $stream "==== $step, $corner, $check"
+      close $stream
+      report_checks -from $sync_cells -to $worst_pin($check) -path_delay $min_max \
+        -scenes $corner -fields {fanout slew} >> $report
+    }
+  }
+}
+EOF
+
+# ============================================================================
+# Timing as mapped
+# ============================================================================
 
 sta_tcl=$work/sta.tcl
 sta_log=$work/sta.log
@@ -95,36 +210,34 @@ foreach lib {$bc_libs} { read_liberty -corner BC \$lib }
 read_verilog $netlist
 link_design yws_$variant
 read_sdc $root/syn/constraints.sdc
+source $figures_tcl
 report_units
 
 puts "== check_setup"
 check_setup -verbose -no_clock -unconstrained_endpoints -loops
 
-puts "== setup WC"
-report_checks -path_delay max -corner WC -format summary -group_path_count 5
-report_tns -max
-report_checks -path_delay max -corner WC -group_path_count 5 -fields {fanout} > $paths
-puts "== hold BC"
-report_checks -path_delay min -corner BC -format summary -group_path_count 5
-puts "== setup BC"
-report_checks -path_delay max -corner BC -format slack_only
-puts "== hold WC"
-report_checks -path_delay min -corner WC -format slack_only
-puts "== worst setup path WC"
-report_checks -path_delay max -corner WC -fields {fanout}
+yws_figures mapped
+yws_worst_paths mapped
+report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout} > $paths
+puts "== mapped worst setup path WC"
+report_checks -path_delay max -scenes WC -fields {fanout}
+puts "== end"
 EOF
 
+start=$SECONDS
 sta -no_init -no_splash -exit "$sta_tcl" > "$sta_log" 2>&1 || fail "sta failed, see $sta_log"
+sta_minutes=$(( (SECONDS - start + 30) / 60 ))
 
 # An exception or port that matched nothing means the constraints are stale
 if grep -E "^(Error|Warning [0-9]+: .*constraints\.sdc)" "$sta_log"; then
   fail "constraint errors in $sta_log"
 fi
-for section in "time 1ps" "== setup WC" "== hold BC" "== worst setup path WC" "slack ("; do
+for section in "time 1ps" "== check_setup" "== mapped setup WC" "== mapped hold BC" \
+               "== mapped worst setup path WC" "== end"; do
   grep -qF "$section" "$sta_log" || fail "no '$section' in $sta_log"
 done
 
-sed -n '/^== check_setup/,$p' "$sta_log" | grep -v "^Warning 1111"
+sed -n '/^== check_setup/,/^== end/p' "$sta_log" | grep -vE "^(Warning 1111|figure |== end)"
 echo "five worst setup paths at WC in $paths"
 
 # ============================================================================
@@ -144,6 +257,7 @@ macro_lefs=$("${flow[@]}" -s print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS:
 
 repair_tcl=$work/repair.tcl
 repair_log=$work/repair.log
+rm -f "$reset_paths"
 cat > "$repair_tcl" << EOF
 define_corners WC BC
 foreach lib {$wc_libs} { read_liberty -corner WC \$lib }
@@ -154,31 +268,148 @@ foreach lef {$macro_lefs} { read_lef \$lef }
 read_verilog $netlist
 link_design yws_$variant
 read_sdc $root/syn/constraints.sdc
+source $figures_tcl
+report_units
+
 buffer_ports -inputs -outputs
 repair_design
-puts "== repaired setup WC"
-report_checks -path_delay max -corner WC -format summary -group_path_count 5
-report_tns -max
-puts "== repaired hold BC"
-report_checks -path_delay min -corner BC -format summary -group_path_count 5
+puts "== design repaired"
+
+# The synchronized reset is buffered now, so its exception is removed here,
+# as in layout, and its paths are timed from this point on
+set sync_cells [get_cells -hierarchical *u_reset_sync*]
+if { [llength \$sync_cells] == 0 } {
+  error "no reset synchronizer cells found"
+}
+unset_path_exceptions -from \$sync_cells
+if { [llength [find_timing_paths -from \$sync_cells -path_delay max]] == 0 } {
+  error "no path from the reset synchronizer is timed after removing the exception"
+}
+puts "exception on [llength \$sync_cells] synchronizer cells removed"
+yws_reset_arcs
+
+yws_figures repaired
+yws_reset_figures repaired \$sync_cells $reset_paths
+yws_worst_paths repaired
 puts "== repaired worst setup path WC"
-report_checks -path_delay max -corner WC -fields {fanout}
+report_checks -path_delay max -scenes WC -fields {fanout}
 
 # With the ideal clock a flop that drives a macro data pin directly can miss
 # the macro's hold time by a few picoseconds. Layout repairs hold after clock
 # tree synthesis, and the same repair is run here on the unplaced netlist.
+puts "== hold repair"
 repair_timing -hold
-puts "== hold-repaired hold BC"
-report_checks -path_delay min -corner BC -format summary -group_path_count 5
-puts "== hold-repaired setup WC"
-report_checks -path_delay max -corner WC -format summary -group_path_count 5
-report_tns -max
+puts "== hold repaired"
+
+yws_figures hold-repaired
+yws_reset_figures hold-repaired \$sync_cells $reset_paths
+yws_worst_paths hold-repaired
+puts "== end"
 EOF
 
-openroad -no_init -exit "$repair_tcl" > "$repair_log" 2>&1 || fail "openroad failed, see $repair_log"
-for section in "== repaired setup WC" "== repaired hold BC" "== repaired worst setup path WC" \
-               "== hold-repaired hold BC" "== hold-repaired setup WC" "tns max" "slack ("; do
+start=$SECONDS
+openroad -no_init -no_splash -threads "${NUM_CORES:-3}" -exit "$repair_tcl" > "$repair_log" 2>&1 \
+  || fail "openroad failed, see $repair_log"
+repair_minutes=$(( (SECONDS - start + 30) / 60 ))
+
+if grep -E "^\[ERROR|^Error" "$repair_log"; then
+  fail "errors in $repair_log"
+fi
+for section in "time 1ps" "== design repaired" "synchronizer cells removed" "reset arcs: " \
+               "== repaired setup WC" "== repaired worst setup path WC" "== hold repaired" \
+               "== hold-repaired hold BC" "== end"; do
   grep -qF "$section" "$repair_log" || fail "no '$section' in $repair_log"
 done
+[[ -s $reset_paths ]] || fail "missing $reset_paths"
+
+grep -E "^(exception on|recovery and removal checks|reset arcs: )" "$repair_log"
 grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
-sed -n '/^== repaired setup WC/,$p' "$repair_log"
+sed -n '/^== repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)"
+echo "worst synchronized-reset paths in $reset_paths"
+
+# ============================================================================
+# Slack summary
+# ============================================================================
+
+figures=$work/figures.txt
+grep -h "^figure " "$sta_log" "$repair_log" > "$figures" || true
+
+echo "== slack (ps)"
+printf '%-14s %-6s %12s %14s %12s %14s\n' step corner setup "setup TNS" hold "hold TNS"
+for step in mapped repaired hold-repaired; do
+  for corner in WC BC; do
+    awk -v step="$step" -v corner="$corner" '
+      $2 == step && $3 == corner && $4 == "setup" {setup = $5; setup_total = $6}
+      $2 == step && $3 == corner && $4 == "hold"  {hold = $5; hold_total = $6}
+      END {printf "%-14s %-6s %12s %14s %12s %14s\n", step, corner, setup, setup_total, hold, hold_total}
+    ' "$figures"
+  done
+done
+
+echo "== synchronized reset slack (ps)"
+printf '%-14s %-6s %12s %12s %12s %12s\n' step corner recovery removal setup hold
+for step in repaired hold-repaired; do
+  for corner in WC BC; do
+    awk -v step="$step" -v corner="$corner" '
+      $2 == step && $3 == corner && $4 ~ /^reset_/ {value[substr($4, 7)] = $5}
+      END {printf "%-14s %-6s %12s %12s %12s %12s\n", step, corner,
+             value["recovery"], value["removal"], value["setup"], value["hold"]}
+    ' "$figures"
+  done
+done
+printf 'run: sta %d min, openroad %d min\n' "$sta_minutes" "$repair_minutes"
+
+# ============================================================================
+# Verdict
+# ============================================================================
+
+# Only the final netlist is judged. The mapped figures are reported alone,
+# because the flow's buffering repairs the electrical failures behind them.
+number='^-?[0-9]+\.[0-9]+$'
+problems=()
+
+figure_value() {
+  local step=$1 corner=$2 check=$3 field=$4
+  local lines
+  lines=$(awk -v step="$step" -v corner="$corner" -v check="$check" \
+            '$2 == step && $3 == corner && $4 == check' "$figures")
+  if [[ $(printf '%s\n' "$lines" | grep -c .) -ne 1 ]]; then
+    echo "missing"
+    return
+  fi
+  printf '%s\n' "$lines" | awk -v field="$field" '{print $field}'
+}
+
+for step in mapped repaired hold-repaired; do
+  for corner in WC BC; do
+    checks=(setup hold)
+    [[ $step != mapped ]] && checks+=(reset_recovery reset_removal reset_setup reset_hold)
+    for check in "${checks[@]}"; do
+      worst=$(figure_value "$step" "$corner" "$check" 5)
+      if [[ $step == mapped ]]; then
+        # An unconstrained mapped check is reported as none and not judged
+        [[ $worst =~ $number || $worst == none ]] || problems+=("$step $corner $check $worst")
+        continue
+      fi
+      if ! [[ $worst =~ $number ]]; then
+        problems+=("$step $corner $check slack $worst")
+      elif [[ $step == hold-repaired && $worst == -* ]]; then
+        problems+=("$step $corner $check slack $worst ps")
+      fi
+      if [[ $check == setup || $check == hold ]]; then
+        total=$(figure_value "$step" "$corner" "$check" 6)
+        if ! [[ $total =~ $number || $total == none ]]; then
+          problems+=("$step $corner $check TNS $total")
+        elif [[ $step == hold-repaired && $total == -* ]]; then
+          problems+=("$step $corner $check TNS $total ps")
+        fi
+      fi
+    done
+  done
+done
+
+if (( ${#problems[@]} > 0 )); then
+  echo "FAIL yws_$variant: $(IFS=,; echo "${problems[*]}" | sed 's/,/, /g')"
+  exit 1
+fi
+echo "PASS yws_$variant: no negative setup, hold, recovery or removal slack at WC or BC after the hold repair"
