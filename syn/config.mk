@@ -201,13 +201,10 @@ YWS_DIE_SIDE_oc_bank_arb  = 70
 YWS_DIE_SIDE              = $(YWS_DIE_SIDE_$(YWS_UNIT))
 
 # The units module's cells fill about 4 % of its pin-bound die. Spread over
-# all of it, they gave a clock tree from 384 ps (earliest flop, BC) to 872 ps
-# (latest flop, WC), and clk_io, set midway for both corners, left most port
-# paths short of hold, the outputs at BC and the inputs at WC. The cells are
-# therefore placed in a 120 um core in the middle of the die (31 % at
-# floorplan), and the pins stay on the die edge, with the ring between left
-# to routing. The port paths should then need no hold buffers as long as the
-# tree's latest WC delay stays under about 600 ps.
+# all of it, they gave a clock tree whose spread left port paths short of
+# hold at both corners. The cells are therefore placed in a 120 um core in
+# the middle of the die (31 % at floorplan), and the pins stay on the die
+# edge, with the ring between left to routing.
 YWS_CORE_SIDE_oc_units    = 120
 
 # The dispatch module's 1,011 um2 of cells spread over its 200 um die put up

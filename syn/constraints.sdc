@@ -19,9 +19,10 @@ set clk_port        [get_ports $clk_port_name]
 set data_inputs     [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 
 # Port delays are taken from a virtual clock that stands for the neighbouring
-# blocks' flops. Those flops sit behind a clock tree as deep as this block's,
-# so once the tree is built its source latency is set to this block's own
-# insertion delay (syn/pre_cts.tcl). Until then both clocks are ideal.
+# blocks' flops. Those flops sit behind a clock tree like this block's, so
+# once the tree is built the layout flow takes the delays from the clock pin
+# of a flop in the middle of this block's tree (syn/pre_cts.tcl). Until then
+# both clocks are ideal.
 create_clock -name clk_io -period $clk_period
 
 # Neighbouring blocks use 30 % of the cycle at most and at least 5 %, leaving 70 % here
