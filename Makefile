@@ -326,9 +326,8 @@ PNR_RUNS       := $(if $(filter single,$(PNR_VARIANTS)),$(addprefix single/,$(PN
                   $(if $(filter dual,$(PNR_VARIANTS)),$(addprefix dual/,$(PNR_DUAL_UNITS))) \
                   $(if $(filter l1,$(PNR_VARIANTS)),$(addprefix l1/,$(PNR_L1_UNITS)))
 
-# The collector's detailed routing takes about 8.5 GB, so it runs alone and
-
-
+# The largest layouts run one at a time, before the others run in pairs,
+# because the collector's detailed routing alone takes about 8.5 GB
 PNR_ALONE      ?= collector data mem lookup
 PNR_RUNS_ALONE := $(foreach run,$(PNR_RUNS),$(if $(filter $(notdir $(run)),$(PNR_ALONE)),$(run)))
 PNR_RUNS_PAIRS := $(filter-out $(PNR_RUNS_ALONE),$(PNR_RUNS))

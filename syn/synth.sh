@@ -237,8 +237,8 @@ for section in "time 1ps" "== check_setup" "== mapped setup WC" "== mapped hold 
   grep -qF "$section" "$sta_log" || fail "no '$section' in $sta_log"
 done
 
-sed -n '/^== check_setup/,/^== end/p' "$sta_log" | grep -vE "^(Warning 1111|figure |== end)"
-echo "five worst setup paths at WC in $paths"
+awk '/^== / {show = ($0 == "== check_setup")} show && !/^(Warning 1111|figure )/' "$sta_log"
+echo "worst paths as mapped in $sta_log, five worst setup paths at WC in $paths"
 
 # ============================================================================
 # Timing after port buffering and design repair
@@ -324,8 +324,8 @@ done
 
 grep -E "^(exception on|recovery and removal checks|reset arcs: )" "$repair_log"
 grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
-sed -n '/^== repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)"
-echo "worst synchronized-reset paths in $reset_paths"
+sed -n '/^== hold-repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)"
+echo "worst paths after each repair in $repair_log, synchronized-reset paths in $reset_paths"
 
 # ============================================================================
 # Slack summary
@@ -368,6 +368,14 @@ printf 'run: sta %d min, openroad %d min\n' "$sta_minutes" "$repair_minutes"
 number='^-?[0-9]+\.[0-9]+$'
 problems=()
 
+unparsed=$(awk '
+  !($2 ~ /^(mapped|repaired|hold-repaired)$/ && $3 ~ /^(WC|BC)$/ &&
+    (($4 ~ /^(setup|hold)$/ && NF == 6) || ($4 ~ /^reset_(recovery|removal|setup|hold)$/ && NF == 5)))
+' "$figures")
+if [[ -n $unparsed ]]; then
+  problems+=("unparsed figure line '$(head -1 <<< "$unparsed")'")
+fi
+
 figure_value() {
   local step=$1 corner=$2 check=$3 field=$4
   local lines
@@ -383,7 +391,9 @@ figure_value() {
 for step in mapped repaired hold-repaired; do
   for corner in WC BC; do
     checks=(setup hold)
-    [[ $step != mapped ]] && checks+=(reset_recovery reset_removal reset_setup reset_hold)
+    if [[ $step != mapped ]]; then
+      checks+=(reset_recovery reset_removal reset_setup reset_hold)
+    fi
     for check in "${checks[@]}"; do
       worst=$(figure_value "$step" "$corner" "$check" 5)
       if [[ $step == mapped ]]; then
@@ -409,7 +419,8 @@ for step in mapped repaired hold-repaired; do
 done
 
 if (( ${#problems[@]} > 0 )); then
-  echo "FAIL yws_$variant: $(IFS=,; echo "${problems[*]}" | sed 's/,/, /g')"
+  listed=$(printf '%s, ' "${problems[@]}")
+  echo "FAIL yws_$variant: ${listed%, }"
   exit 1
 fi
 echo "PASS yws_$variant: no negative setup, hold, recovery or removal slack at WC or BC after the hold repair"
