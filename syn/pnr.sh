@@ -167,7 +167,7 @@ fi
 
 # The port budget must have reached the final constraints. A unit with flops
 # takes every port delay from its reference pin, a unit without keeps clk_io.
-budget_line=$(grep -hE "^pre_cts: (port delays from|no clocked flops)" "$logs/4_1_cts.log" | tail -n 1 || true)
+budget_line=$(grep -hE "^pre_cts: (port delays from|no clocked cells)" "$logs/4_1_cts.log" | tail -n 1 || true)
 [[ -n $budget_line ]] || fail "no port budget line in $logs/4_1_cts.log"
 if [[ $budget_line == "pre_cts: port delays from"* ]]; then
   grep -qE "^set_(input|output)_delay .*-reference_pin" "$results/6_final.sdc" \
@@ -235,18 +235,18 @@ foreach port [get_ports *] {
 foreach corner {WC BC} {
   foreach delay {max min} {
     puts "== \$delay \$corner"
-    report_checks -path_delay \$delay -scenes \$corner -format slack_only
+    report_checks -path_delay \$delay -scenes \$corner -format slack_only -digits 3
   }
 }
 puts "== tns"
-report_tns -max
-report_tns -min
+report_tns -max -digits 3
+report_tns -min -digits 3
 
 foreach corner {WC BC} {
   puts "== setup \$corner paths"
-  report_checks -path_delay max -scenes \$corner -format end -group_path_count 10
+  report_checks -path_delay max -scenes \$corner -format end -group_path_count 10 -digits 3
   puts "== hold \$corner paths"
-  report_checks -path_delay min -scenes \$corner -format end -group_path_count 10
+  report_checks -path_delay min -scenes \$corner -format end -group_path_count 10 -digits 3
 }
 report_checks -path_delay max -scenes WC -group_path_count 5 -fields {fanout} > $paths
 report_checks -path_delay min -scenes BC -group_path_count 5 >> $paths

@@ -265,6 +265,12 @@ def judge(args):
             problems.append(f"setup slack {sta[f'slack_max_{corner}']} ps at {corner}")
         if sta[f"slack_min_{corner}"] < 0:
             problems.append(f"hold slack {sta[f'slack_min_{corner}']} ps at {corner}")
+    # A violation smaller than the last printed digit shows as a zero slack,
+    # but its endpoint is still marked
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if any("VIOLATED" in line for line in sta[f"{check}_paths_{corner}"]):
+                problems.append(f"{check} endpoint violated at {corner}")
     if missing_delays:
         problems.append(f"ports without min or max delay: {missing_delays[:5]}")
     verdict = "FAIL " + "; ".join(problems) if problems else "PASS"

@@ -33,33 +33,41 @@ proc yws_io_budget_set {} {
   set_propagated_clock $clock
   estimate_parasitics -placement
 
-  # Flop clock pins, macros left out
-  set flops {}
+  # Every clock sink shows a tree. The reference is taken among the
+  # rising-edge flops, or among all sinks where there is none.
+  set sinks [all_registers -clock $clock -clock_pins]
+  if { [llength $sinks] == 0 } {
+    puts "pre_cts: no clocked cells, port delays stay on the ideal clk_io"
+    return
+  }
+  set candidates {}
   foreach pin [all_registers -rise_clock $clock -edge_triggered -clock_pins] {
     set cell [get_cells -of_objects $pin]
     if { ![string match "fake*" [get_property $cell ref_name]] } {
-      lappend flops $pin
+      lappend candidates $pin
     }
   }
-
-  # A unit without flops has no tree, and its port paths run from clk_io to
-  # clk_io on the ideal clock
-  if { [llength $flops] == 0 } {
-    puts "pre_cts: no clocked flops, port delays stay on the ideal clk_io"
-    return
+  if { [llength $candidates] == 0 } {
+    set candidates $sinks
   }
 
-  lassign [yws_clock_range $clock -scenes WC] wc_low wc_high
-  lassign [yws_clock_range $clock -scenes BC] bc_low bc_high
-  set wc_middle [expr { ($wc_low + $wc_high) / 2.0 }]
-  set bc_middle [expr { ($bc_low + $bc_high) / 2.0 }]
+  # The latest arrival of a pin is its WC one, the earliest its BC one. The
+  # middle at each corner is taken over the candidates' own arrivals, because
+  # the latency report spans early and late arrivals of different paths.
+  set wc_arrivals {}
+  set bc_arrivals {}
+  foreach pin $candidates {
+    lappend wc_arrivals [get_property $pin arrival_max_rise]
+    lappend bc_arrivals [get_property $pin arrival_min_rise]
+  }
+  set wc_sorted [lsort -real $wc_arrivals]
+  set bc_sorted [lsort -real $bc_arrivals]
+  set wc_middle [expr { ([lindex $wc_sorted 0] + [lindex $wc_sorted end]) / 2.0 }]
+  set bc_middle [expr { ([lindex $bc_sorted 0] + [lindex $bc_sorted end]) / 2.0 }]
 
-  # The latest arrival of a pin is its WC one, the earliest its BC one
   set reference {}
   set best_distance {}
-  foreach pin $flops {
-    set wc [get_property $pin arrival_max_rise]
-    set bc [get_property $pin arrival_min_rise]
+  foreach pin $candidates wc $wc_arrivals bc $bc_arrivals {
     set distance [expr { abs($wc - $wc_middle) + abs($bc - $bc_middle) }]
     if { $best_distance eq {} || $distance < $best_distance } {
       set best_distance $distance
@@ -82,8 +90,13 @@ proc yws_io_budget_set {} {
   set_output_delay -clock $clock -reference_pin $reference -max $delay_max $outputs
   set_output_delay -clock $clock -reference_pin $reference -min $delay_min $outputs
 
+  lassign [yws_clock_range $clock -scenes WC] wc_low wc_high
+  lassign [yws_clock_range $clock -scenes BC] bc_low bc_high
   puts [format "pre_cts: clk insertion delay at WC %.1f to %.1f, at BC %.1f to %.1f" \
           $wc_low $wc_high $bc_low $bc_high]
+  puts [format "pre_cts: %d candidate pins, late WC arrivals %.1f to %.1f, early BC arrivals %.1f to %.1f" \
+          [llength $candidates] [lindex $wc_sorted 0] [lindex $wc_sorted end] \
+          [lindex $bc_sorted 0] [lindex $bc_sorted end]]
   puts [format "pre_cts: port delays from %s, clock arrival %.1f at WC and %.1f at BC" \
           [get_full_name $reference] $reference_wc $reference_bc]
 }
