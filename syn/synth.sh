@@ -275,8 +275,10 @@ buffer_ports -inputs -outputs
 repair_design
 puts "== design repaired"
 
-# The synchronized reset is buffered now, so its exception is removed here,
-# as in layout, and its paths are timed from this point on
+# The exception on the synchronizer is removed after repair_design, as layout
+# removes it after placement, and the reset paths are timed from here on.
+# Note that repair_design cannot build a buffer tree on an unplaced net, so
+# a reset net it leaves on one driver fails here with its full load.
 set sync_cells [get_cells -hierarchical *u_reset_sync*]
 if { [llength \$sync_cells] == 0 } {
   error "no reset synchronizer cells found"
