@@ -271,14 +271,15 @@ read_sdc $root/syn/constraints.sdc
 source $figures_tcl
 report_units
 
+# Without placement repair_design splits no net by location, so the
+# synchronized reset would stay on one driver. Its pre-placement mode buffers
+# high-fanout nets by gain instead.
 buffer_ports -inputs -outputs
-repair_design
+repair_design -pre_placement
 puts "== design repaired"
 
-# The exception on the synchronizer is removed after repair_design, as layout
-# removes it after placement, and the reset paths are timed from here on.
-# Note that repair_design cannot build a buffer tree on an unplaced net, so
-# a reset net it leaves on one driver fails here with its full load.
+# The exception on the synchronizer is removed once its net is buffered, as
+# layout removes it after placement, and the reset paths are timed from here.
 set sync_cells [get_cells -hierarchical *u_reset_sync*]
 if { [llength \$sync_cells] == 0 } {
   error "no reset synchronizer cells found"
