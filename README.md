@@ -207,10 +207,14 @@ pin count, and they are placed for wire length only.
 The port delays of every layout are budgeted against its own clock tree. They
 are taken from a virtual clock, `clk_io`, that stands for the flops of the
 neighbouring blocks. Before clock tree synthesis both clocks are ideal. Once
-the tree is built, and before its hold repair, `syn/pre_cts.tcl` gives
-`clk_io` a source latency equal to the midpoint of the unit's own insertion
-delays, so the 5 % and 30 % port delays keep their share of the cycle against
-the flops they meet. The register file's macros are packed with narrow halos,
+the tree is built, and before its hold repair, `syn/pre_cts.tcl` moves every
+port delay onto `clk` itself, taken at the clock pin of the flop nearest the
+middle of the unit's own flops at both corners (`-reference_pin`). The
+neighbouring flops are then clocked at each corner's own mid-tree delay, so
+the 5 % and 30 % port delays keep their share of the cycle at WC and at BC. A
+unit without flops keeps `clk_io` on the ideal clock. A layout passes with
+every net routed, no router DRC violation and no negative setup or hold slack
+at either corner. The register file's macros are packed with narrow halos,
 because the detailed router's memory grows with the die.
 
 `make pnr` lays out the seven L1 units as well, each as its own top of a third
@@ -261,13 +265,13 @@ was measured on. The sections that follow give the detail.
 |-----------------------------------------|-----------------------|-----------------------------|-------------------------------------------------------------|
 | Engine issue rate and latency           | `make test` (`perf`)  | `e60909b`                   | single 0.862, dual 1.696 per cycle; latency 4.028 and 4.212 |
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
-| Engine full-size synthesis              | `make synth`          | `06379ba`, `0804eff`        | no negative setup slack after repair; dual hold -1.66 ps    |
-| L1 full-size synthesis                  | `make synth`          | `e297ca5`                   | no negative setup or hold slack after repair                |
-| Unit layouts                            | `make pnr`            | per row of the layout tables | 21 of 25 engine units and 3 of 7 L1 units pass             |
-| Line, branch and cover-point coverage   | `make coverage`       | `47df0c3`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
-| Proofs                                  | `make formal`         | `47df0c3`                   | 28 of 28, none bounded                                      |
+| Engine full-size synthesis              | `make synth`          | `704ca75`, `90086fc`        | no negative setup, hold, recovery or removal slack at WC or BC |
+| L1 full-size synthesis                  | `make synth`          | `704ca75`, `90086fc`        | no negative setup, hold, recovery or removal slack at WC or BC |
+| Unit layouts                            | `make pnr`            | per row of the layout tables | 20 of 25 engine units and 4 of 7 L1 units pass at WC and BC |
+| Line, branch and cover-point coverage   | `make coverage`       | `90086fc`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `90086fc`                   | 28 of 28, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
-| Planted faults                          | `make mutants-check`  | `47df0c3`, `0c41e20`        | 57 of 58 recorded kills, L20 killed again after (see below) |
+| Planted faults                          | `make mutants-check`  | `90086fc`                   | 58 of 58 recorded kills                                     |
 
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
@@ -285,129 +289,133 @@ The bank-free minimum collection latency is 3 cycles, so the targets allow 4.5
 cycles. The top-level test `collect_min` measures that minimum through the same
 counters and finds exactly 3.0 for one, two and three sources.
 
-Both variants were synthesized at full size by `make synth` (OpenROAD flow on
-ASAP7, hierarchical mapping with the area script) and timed at 2,200 ps with
-the port delays of `syn/constraints.sdc`. The single variant was synthesized
-on commit `06379ba`, whose engine RTL is that of this README, and the dual
-variant's netlist is that of the same RTL, synthesized on commit `0804eff`.
-The netlist is timed three times before placement: as mapped, after the
-flow's port buffering and `repair_design`, and after the flow's hold repair,
-still without placement or wires.
+Both variants and the L1 were synthesized at full size by `make synth`
+(OpenROAD flow on ASAP7, hierarchical mapping with the area script) on commit
+`704ca75`, whose RTL is that of this README, and their netlists were timed by
+the `make synth` of commit `90086fc` at 2,200 ps with the port delays of
+`syn/constraints.sdc`. The netlist is timed three times before placement, at
+the slow corner WC and the fast corner BC, for setup and hold: as mapped,
+after the flow's port buffering and its pre-placement `repair_design`, which
+builds buffer trees on high-fanout nets by gain, and after the flow's hold
+repair. The clock is ideal and there are no wires. The paths from the reset
+synchronizer are left out as mapped, because its output is then one
+unbuffered net, and are timed after the repair, recovery and removal
+included. The verdict is taken on the netlist after the hold repair.
 
-| Figure                                             | Single        | Dual          |
-|----------------------------------------------------|---------------|---------------|
-| Cells, macros included                             | 660,068       | 1,783,816     |
-| Area (um2), macros included                        | 178,173       | 290,897       |
-| `fakeram7_256x32` macros                           | 265           | 268           |
-| Worst setup slack, slow corner, mapped (ps)        | -1,533        | -99           |
-| Total negative setup slack, mapped (ps)            | -3,213,575    | -25,565       |
-| Worst setup slack, slow corner, repaired (ps)      | +226          | +132          |
-| Worst setup slack between flops, repaired (ps)     | +356          | +356          |
-| Total negative setup slack, repaired (ps)          | 0             | 0             |
-| Worst hold slack, fast corner, repaired (ps)       | +1.66         | -1.66         |
-| Worst hold slack after the hold repair (ps)        | +1.66         | not finished  |
-| Latches                                            | 0             | 0             |
-| Synthesis run time (min)                           | 30            | 80            |
+| Figure                                           | Single        | Dual          | L1            |
+|--------------------------------------------------|---------------|---------------|---------------|
+| Cells, macros included                           | 660,068       | 1,783,816   | 522,001       |
+| Area (um2), macros included                      | 178,173       | 290,897    | 87,654        |
+| `fakeram7_256x32` macros, `fakeregfile_64x64` tiles | 265, 0     | 268, 0  | 64, 4         |
+| Latches                                          | 0             | 0   | 0             |
+| Setup WC, mapped (ps)                            | -1,533.1      | -99.0    | +392.3        |
+| Hold BC, mapped (ps)                             | +1.7          | -1.7    | -1.7          |
+| Setup WC, repaired (ps)                          | +261.3        | +247.4    | +303.4        |
+| Setup BC, repaired (ps)                          | +596.2        | +636.0    | +600.5        |
+| Hold WC, repaired (ps)                           | +71.4         | +71.4    | +71.9         |
+| Hold BC, repaired (ps)                           | +12.3         | +12.0    | +10.8         |
+| Setup WC, BC after the hold repair (ps)          | +261.3, +596.2 | +247.4, +636.0     | +303.4, +600.5 |
+| Hold WC, BC after the hold repair (ps)           | +71.4, +12.3  | +71.4, +12.0      | +71.9, +10.8  |
+| Reset recovery WC, BC (ps)                       | +1,937.0, +2,067.0 | +1,941.6, +2,069.3 | +1,933.9, +2,065.2 |
+| Reset removal WC, BC (ps)                        | +176.4, +85.7 | +170.5, +83.6     | +176.0, +86.5 |
+| Reset data paths, setup WC, BC (ps)              | +407.3, +1,241.3 | +411.0, +1,319.5  | +969.4, +1,262.4 |
+| Reset data paths, hold WC, BC (ps)               | +71.9, +33.1  | +71.9, +33.1     | +71.9, +33.1  |
+| Verdict                                          | pass          | pass | pass          |
+| Synthesis, timing run time (min)                 | 13, 8         | 32, 43    | 8, 7          |
 
 As mapped, the failing paths are electrical. In the single variant a bank's
 write-valid register drives 137 macro address pins through one inverter, and
-in the dual variant the worst path runs from the stack's event register
-through unbuffered nets back to itself. The flow's buffering repairs them.
-After it, the worst setup path of the single variant is the APB path from
-`apb_ws_paddr_x` to `ws_apb_prdata_x` (+226 ps), and that of the dual variant
-the launch-ready port path from `cta_ws_launch_x` to `ws_cta_launch_ready_x`
-(+132 ps), which the specification makes combinational and which gets 40 % of
-the cycle between the port delays. The hold figures are those of the ideal
-clock. The register-file write data runs from a bank flop straight to a macro
-pin, which leaves 1.66 ps of hold slack in the single variant, where each flop
-drives two macros, and 1.66 ps too little in the dual variant, where it drives
-one. The single variant has no hold violation, so its hold repair changes
-nothing. In the dual variant the hold repair found 8,192 violating endpoints
-(total -12,166 ps) and had not finished its first pass after 55 minutes, when
-it was stopped to keep memory for the layout runs (see the known issues). The
-run times were taken with two layout flows running on the machine.
+the flow's buffering repairs it. After the repair, the worst setup path of
+the single variant runs between flops in the warp control's launch logging
+(+261 ps at WC), and that of the L1 is its APB read path from the address to
+`l1_apb_prdata_x` (+303 ps). The worst hold paths of both end on write-data
+pins of a register-file macro or an L1 waiter-record tile that a flop drives
+directly. The synchronized reset reaches the flops through a tree of gain
+buffers, and its worst recovery path, five cells long, takes 270 ps of the
+cycle in the single variant and 273 ps in the L1.
 
-`make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps, slow
-corner WC for setup and fast corner BC for hold). Cells are counted after
-synthesis and in the final layout, without filler, tap and decap cells. Each
-row names the commit it was laid out on. The engine RTL of every row is that
-of this README, every row uses the budget above, and the engine settings in
-`syn/config.mk` are those of this README, apart from the dual register file's
-hold margin and the compact cores of the dual collector's units and dispatch
-modules, which their rows predate. The rows were run with two to four flow
-threads each, beside other flows and builds, so their run times are long.
+In the dual variant the worst path as mapped runs from the stack's event
+register through unbuffered nets back to itself, and as mapped 8,192
+register-file write-data pins miss hold by up to 1.7 ps. After the repair the
+worst setup path runs between flops in a scoreboard (+247 ps at WC), and the
+write-data pins keep +12.0 ps of hold at BC, so the hold repair has nothing
+left to do. The run times were taken beside two to four layout flows.
 
-| Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
-|---------------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
-| Single, collector   | 06379ba | 27,968 / 26,569           | 0      | 3,943      | 53              | +118                 | +13                 | 0   | 0        | 182            | pass    |
-| Single, ibuf        | 06379ba | 8,661 / 9,931             | 0      | 1,309      | 40              | +329                 | +48                 | 0   | 0        | 36             | pass    |
-| Single, scoreboard  | 06379ba | 4,813 / 5,000             | 0      | 654        | 37              | +639                 | +39                 | 0   | 0        | 26             | pass    |
-| Single, stack       | 06379ba | 3,784 / 4,254             | 3      | 1,625      | 21              | +508                 | +9.1                | 0   | 0        | 31             | pass    |
-| Single, sched       | 06379ba | 2,123 / 3,228             | 0      | 325        | 17              | +144                 | +40                 | 0   | 0        | 22             | pass    |
-| Single, warp_ctrl   | 679c2f6 | 5,720 / 6,514             | 0      | 837        | 39              | +656                 | +42                 | 0   | 0        | 60             | pass    |
-| Single, writeback   | 06379ba | 10,237 / 10,378           | 0      | 1,300      | 37              | +350                 | +41                 | 0   | 0        | 35             | pass    |
-| Single, csr         | 06379ba | 2,520 / 2,963             | 0      | 369        | 39              | +242                 | +37                 | 0   | 0        | 16             | pass    |
-| Dual, ibuf          | 06379ba | 4,873 / 5,580             | 0      | 737        | 40              | +292                 | +46                 | 0   | 0        | 28             | pass    |
-| Dual, scoreboard    | 06379ba | 3,088 / 3,261             | 0      | 406        | 38              | +686                 | +46                 | 0   | 0        | 16             | pass    |
-| Dual, warp_ctrl     | 06379ba | 6,333 / 7,188             | 0      | 906        | 39              | +545                 | +42                 | 0   | 0        | 24             | pass    |
-| Dual, oc_accept     | 06379ba | 537 / 582                 | 0      | 78         | 39              | +751                 | +51                 | 0   | 0        | 11             | pass    |
-| Dual, oc_credit     | 06379ba | 48 / 64                   | 0      | 9          | 46              | +716                 | +62                 | 0   | 0        | 6              | pass    |
-| Dual, age_matrix    | 06379ba | 933 / 1,225               | 0      | 136        | 42              | +578                 | +54                 | 0   | 0        | 12             | pass    |
-| Single, regfile     | 22ded62 | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,092               | +2.7                | 0   | 0        | 49             | pass    |
-| Dual, regfile       | 22ded62 | 3,049 / 4,657             | 16     | 6,251      | 46              | +1,023               | -9.7                | 0   | 0        | 71             | fail    |
-| Dual, sched         | 9a20256 | 1,322 / 1,787             | 0      | 176        | 16              | +235                 | +44                 | 0   | 0        | 21             | pass    |
-| Dual, stack         | 9a20256 | 3,054 / 3,375             | 3      | 1,521      | 21              | +603                 | +36                 | 0   | 0        | 88             | pass    |
-| Dual, csr           | 22ded62 | 2,996 / 3,494             | 0      | 437        | 39              | +98                  | +37                 | 0   | 0        | 35             | pass    |
-| Dual, oc_alloc      | 22ded62 | 973 / 1,331               | 0      | 132        | 45              | +227                 | +52                 | 0   | 0        | 10             | pass    |
-| Dual, oc_units      | 9a20256 | 26,195 / none             | 0      |            | 4               |                      | -28 at CTS          |     |          |                | fail    |
-| Dual, writeback     | 06379ba | 23,280 / 23,124           | 0      | 2,889      | 36              | +62                  | +37                 | 0   | 0        | 151            | pass    |
-| Dual, oc_bank_arb   | cbf29ec | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.5                | +268                | 0   | 0        | 93             | fail    |
-| Dual, oc_xbar       | cbf29ec | 54,400 / 52,892           | 0      | 4,872      | 31              | +343                 | +291                | 0   | 0        | 143            | pass    |
-| Dual, oc_dispatch   | cbf29ec | 8,501 / 15,550            | 0      | 1,755      | 5               | -68.3                | -56.6               | 0   | 0        | 81             | fail    |
+`make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps). Each
+layout is timed for setup and hold at the slow corner WC and the fast corner
+BC. Cells are counted after synthesis and in the final layout, without
+filler, tap and decap cells. Each row names the commit it was laid out on,
+and the engine RTL of every row is that of this README. At `67e7a8b` the
+reference pin was the flop nearest the middle of the clock latency report's
+range, which sits at the early end of each corner's flops, and at `986bc2b`
+it is taken from the flops' own arrivals, as described above. Rows marked
+not judged were laid out before the current budget, with one `clk_io`
+latency for both corners, and were judged on setup at WC and hold at BC
+only. Their other two figures were not measured, so they are not passes.
+The rows were run two to four flows at a time beside other builds.
 
-The single register file, which failed clock tree synthesis twice with
-ideal-clock port delays, now routes with 154 hold buffers after the tree,
-whose insertion delays run from 163 to 303 ps. The dual register file routes
-with no DRC violation, and after 99 hold buffers at the tree it keeps -9.7 ps
-of hold slack at BC after routing, on write-data pins of one macro that a
-bank flop drives directly.
+| Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Run time (min) | Result     |
+|---------------------|---------|---------------------------|--------|------------|-----------------|---------------|---------------|--------------|--------------|-----|----------|----------------|------------|
+| Single, collector   |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Single, ibuf        | 986bc2b | 8,661 / 9,931             | 0      | 1,309      | 40              | +329.2        | +637.8        | +103.1       | +47.6        | 0   | 0        | 21             | pass       |
+| Single, scoreboard  | 986bc2b | 4,813 / 5,000             | 0      | 654        | 37              | +616.0        | +1,111.7      | +89.9        | +39.4        | 0   | 0        | 10             | pass       |
+| Single, stack       | 986bc2b | 3,784 / 4,254             | 3      | 1,625      | 21              | +508.1        | +703.2        | +70.5        | +9.1         | 0   | 0        | 13             | pass       |
+| Single, sched       | 986bc2b | 2,123 / 3,228             | 0      | 325        | 17              | +143.8        | +530.5        | +88.5        | +40.0        | 0   | 0        | 10             | pass       |
+| Single, warp_ctrl   | 986bc2b | 5,720 / 6,514             | 0      | 837        | 39              | +656.0        | +766.1        | +93.9        | +42.0        | 0   | 0        | 16             | pass       |
+| Single, writeback   | 986bc2b | 10,237 / 10,378           | 0      | 1,300      | 37              | +357.3        | +646.5        | +90.6        | +40.7        | 0   | 0        | 21             | pass       |
+| Single, csr         | 67e7a8b | 2,520 / 2,963             | 0      | 369        | 39              | +241.6        | +590.3        | +82.1        | +37.2        | 0   | 0        | 10             | pass       |
+| Single, regfile     | 986bc2b | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,077.5      | +1,216.3      | +70.2        | +2.7         | 0   | 0        | 13             | pass       |
+| Dual, ibuf          | 986bc2b | 4,873 / 5,580             | 0      | 737        | 40              | +292.1        | +621.3        | +100.3       | +46.1        | 0   | 0        | 11             | pass       |
+| Dual, scoreboard    | 67e7a8b | 3,088 / 3,261             | 0      | 406        | 38              | +662.9        | +1,156.1      | +102.6       | +46.4        | 0   | 0        | 11             | pass       |
+| Dual, stack         | 986bc2b | 3,054 / 3,375             | 3      | 1,521      | 21              | +603.3        | +733.7        | +88.4        | +35.9        | 0   | 0        | 14             | pass       |
+| Dual, sched         | 67e7a8b | 1,322 / 1,787             | 0      | 176        | 16              | +234.7        | +581.1        | +100.2       | +43.8        | 0   | 0        | 8              | pass       |
+| Dual, warp_ctrl     | 986bc2b | 6,333 / 7,188             | 0      | 906        | 39              | +534.3        | +761.9        | +91.8        | +42.2        | 0   | 0        | 14             | pass       |
+| Dual, writeback     | 67e7a8b | 23,280 / 23,124           | 0      | 2,889      | 36              | +26.3         | +577.4        | +81.7        | +37.1        | 0   | 0        | 48             | pass       |
+| Dual, csr           | 986bc2b | 2,996 / 3,494             | 0      | 437        | 39              | +97.7         | +540.6        | +81.3        | +37.0        | 0   | 0        | 11             | pass       |
+| Dual, regfile       | 986bc2b | 3,049 / 5,130             | 16     | 6,285      | 47              | +1,066.0      | +1,263.1      | +62.3        | +3.8         | 0   | 0        | 19             | pass       |
+| Dual, oc_alloc      | 67e7a8b | 973 / 1,331               | 0      | 132        | 45              | +227.1        | +582.2        | +115.9       | +51.9        | 0   | 0        | 4              | pass       |
+| Dual, oc_units      |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Dual, oc_bank_arb   | 986bc2b | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.6         | +415.5        | +321.7       | +268.3       | 0   | 0        | 30             | fail       |
+| Dual, oc_xbar       |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Dual, oc_dispatch   |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Dual, oc_accept     | 986bc2b | 537 / 582                 | 0      | 78         | 39              | +750.6        | +823.4        | +105.0       | +50.9        | 0   | 0        | 4              | pass       |
+| Dual, oc_credit     | 67e7a8b | 48 / 64                   | 0      | 9          | 46              | +716.3        | +802.9        | +106.7       | +62.0        | 0   | 0        | 3              | pass       |
+| Dual, age_matrix    | 67e7a8b | 933 / 1,225               | 0      | 136        | 42              | +577.7        | +745.0        | +112.6       | +54.5        | 0   | 0        | 5              | pass       |
+
+The single register file's worst BC hold slack (+2.7 ps) is on write-data
+pins of a macro that a bank flop drives directly. The dual register file is repaired with a hold margin of 15 ps at
+the tree and after global routing (`syn/config.mk`), and keeps +3.8 ps there.
 
 The dual crossbar and bank arbiter have no flops, so every path of theirs
 runs from port to port in the 40 % of the cycle that the two port delays
-leave. The crossbar meets it. The bank arbiter misses it by 80.5 ps at WC
-(total -4,668 ps) on paths from its requests through the conflict check to
-the register-file read rows. A second attempt mapped it with the flow's delay
-script instead of the area script, which gave 11,446 cells and a worse start,
--221 ps after the tree and -302 ps after global routing, so it was stopped in
-detailed routing and the area script kept.
+leave, on the ideal `clk_io`. The crossbar met it. The bank arbiter misses it
+by 80.6 ps at WC (total -4,668 ps) on paths from its requests through the
+conflict check to the register-file read rows. A second attempt mapped it
+with the flow's delay script instead of the area script, which gave 11,446
+cells and a worse start, -221 ps after the tree and -302 ps after global
+routing, so it was stopped in detailed routing and the area script kept.
 
-The dual dispatch module spreads 1,011 um2 of cells over its 200 um pin-bound
-die, so each credit input reaches the pipe flops through up to eight buffers.
-It misses setup by 68.3 ps at WC and hold by 56.6 ps at BC after routing, and
-its detailed routing peaked at 19 GB. The units module failed clock tree
-synthesis on the same kind of die. Its reported insertion delays of 384 to
-872 ps run from the earliest flop at BC to the latest at WC, and the one
-`clk_io` latency set midway for both corners left its output paths short of
-hold at BC and its input paths at WC. The hold repair stopped at its buffer
-limit after 9,803 buffers with 4,846 endpoints left, worst -28 ps. Both
-modules now have their cells packed in a core in the middle of the die (120
-um for the units module, 70 um for dispatch, `syn/config.mk`), and
-`syn/pre_cts.tcl` prints each corner's insertion delays. Neither has been laid
-out with that setting yet.
+The dual dispatch module spread 1,011 um2 of cells over its 200 um pin-bound
+die, so each credit input reached the pipe flops through up to eight
+buffers. It missed setup by 68.3 ps at WC and hold by 56.6 ps at BC after
+routing, and its detailed routing peaked at 19 GB. The units module failed
+clock tree synthesis on the same kind of die, with the hold repair stopped at
+its buffer limit after 9,803 buffers and 4,846 endpoints left (worst -28 ps).
+Both modules now have their cells packed in a core in the middle of the die
+(120 um for the units module, 70 um for dispatch, `syn/config.mk`).
 
 `make pnr` gave the L1 unit layouts below, at 4 lanes and with the same
-rules and corners, each on the L1 RTL of this README. The rows marked not run
-have no layout yet.
+rules, budget and corners, each on the L1 RTL of this README.
 
-| Unit          | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Worst setup, WC (ps) | Worst hold, BC (ps) | DRC | Unrouted | Run time (min) | Result  |
-|---------------|---------|---------------------------|--------|------------|-----------------|----------------------|---------------------|-----|----------|----------------|---------|
-| L1, csr       | da1a254 | 9,801 / 11,011            | 0      | 1,320      | 38              | +77                  | +45                 | 0   | 0        | 16             | pass    |
-| L1, resp      | 56f8d44 | 7,718 / 7,802             | 0      | 1,153      | 37              | +405                 | +38                 | 0   | 0        | 18             | pass    |
-| L1, req       | 56f8d44 | 17,421 / 16,833           | 0      | 2,328      | 38              | +829                 | +40                 | 0   | 0        | 28             | pass    |
-| L1, coalesce  |         |                           |        |            |                 |                      |                     |     |          |                | not run |
-| L1, lookup    |         |                           |        |            |                 |                      |                     |     |          |                | not run |
-| L1, data      |         |                           |        |            |                 |                      |                     |     |          |                | not run |
-| L1, mem       |         |                           |        |            |                 |                      |                     |     |          |                | not run |
+| Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Run time (min) | Result     |
+|---------------------|---------|---------------------------|--------|------------|-----------------|---------------|---------------|--------------|--------------|-----|----------|----------------|------------|
+| L1, csr             | 986bc2b | 9,801 / 11,011            | 0      | 1,320      | 38              | +77.3         | +519.1        | +98.3        | +44.5        | 0   | 0        | 24             | pass       |
+| L1, resp            | 986bc2b | 7,718 / 7,802             | 0      | 1,153      | 37              | +415.5        | +1,039.9      | +85.7        | +37.6        | 0   | 0        | 19             | pass       |
+| L1, req             | 986bc2b | 17,421 / 16,833           | 0      | 2,328      | 38              | +831.2        | +1,211.0      | +88.3        | +39.6        | 0   | 0        | 29             | pass       |
+| L1, coalesce        | 986bc2b | 18,420 / 19,949           | 0      | 2,797      | 19              | +156.2        | +546.2        | +76.1        | +33.7        | 0   | 0        | 51             | pass       |
+| L1, lookup          |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| L1, data            |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| L1, mem             |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -425,51 +433,20 @@ These figures were measured on commit `e60909b`. The streaming-miss figure was
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
-The L1 was synthesized at full size by `make synth` on commit `e297ca5`, with
-the progress hold and with the flow and timing steps of the issue engine,
-including the hold repair. The package's later size macros for the layouts
-leave the default netlist as it was (a flattened netlist compared before and
-after).
+`.ci/run` was run on a clean clone of commit `90086fc` with an empty home
+directory, on a machine that was also running layout flows and the dual
+variant's synthesis timing. It took 61 minutes (lint, elaboration and tests
+22, coverage under 1, planted faults beside the proofs 39) and closed with
+624 passed and 0 failed. Later commits change documents only.
 
-| Figure                                          | L1                      |
-|-------------------------------------------------|-------------------------|
-| Cells, macros included                          | 522,001                 |
-| Area (um2), macros included                     | 87,654                  |
-| `fakeram7_256x32` macros, `fakeregfile_64x64` tiles | 64, 4               |
-| Worst setup slack, slow corner, mapped (ps)     | +392 (port to port), +654 between flops |
-| Worst setup slack, slow corner, repaired (ps)   | +232                    |
-| Total negative setup slack (ps)                 | 0                       |
-| Worst hold slack, fast corner, repaired (ps)    | -1.68                   |
-| Worst hold slack after the hold repair (ps)     | +0.26 (169 buffers)     |
-| Latches                                         | 0                       |
-| Synthesis and timing run time (min)             | 74, with two flow threads beside two layout runs |
-
-The worst setup path runs from the APB address to the read data, and the worst
-between flops from the writeback-record valid bits through the coalescer's
-ready to the request queue's count. The hold figures are those of the ideal
-clock. Before the hold repair the worst paths end on waiter-record write-data
-pins that the T2 access register drives directly, and the repair buffers 169
-of them.
-
-`.ci/run` was run on a clean clone of commit `47df0c3` with an empty home
-directory, on a machine that was also running two layout flows. It took 54
-minutes (lint, elaboration and tests 21, coverage under 1, planted faults
-beside the proofs 31) and closed with 623 passed and 1 failed. The failure
-was the planted fault L20, whose line an earlier change to the data array had
-rewritten, so the fault no longer applied. The line now carries its
-cache-half bit again, in a form that holds at every set count, and L20 was
-then killed in 192 s when `dv/tools/mutants run --check` was run on that row
-alone. The whole of `.ci/run` has not been run since.
-
-| Check                                             | Result on `47df0c3`                           |
+| Check                                             | Result on `90086fc`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
-| `make test`, engine: 11 unit and 182 top-level    | 193 passed, 0 failed                          |
-| `make test`, L1: 12 unit and 321 top-level runs   | 333 passed, 0 failed                          |
+| `make test`, engine and L1 unit and top-level runs | 526 passed, 0 failed                         |
 | `make coverage`, engine                           | lines 100.0 % (350 of 350), branches 99.7 % (345 of 346), 23 of 23 cover points |
 | `make coverage`, L1                               | lines 98.8 % (248 of 251), branches 98.8 % (334 of 338), 94 of 94 cover points |
 | `make formal`, 9 engine and 19 L1 proofs          | 28 passed, 0 failed, none bounded             |
-| `make mutants-check`, 29 engine and 29 L1 rows    | 57 killed, L20 no longer applied (see above)  |
+| `make mutants-check`, 29 engine and 29 L1 rows    | 58 killed                                     |
 
 The L1 top-level runs are the list at 32 lanes, at 4 lanes and at the layout
 sizes, and the 12 unit runs are the ten L1 unit testbenches and the lookup and
@@ -478,29 +455,26 @@ memory-interface testbenches at the layout sizes.
 ## Known issues
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
-  pass `make pnr` on every unit of both variants. Four dual units miss. The
-  register file routes with no DRC violation on its third attempt but misses
-  hold by 9.7 ps at BC, on write-data pins that a bank flop drives directly.
-  A hold margin of 15 ps for that unit is set in `syn/config.mk` and has not
-  been laid out yet. The collector's units module fails clock tree synthesis
-  on its second attempt (worst hold -28 ps at the repair's buffer limit).
-  The bank arbiter misses setup by 80.5 ps on its best of two attempts, in the
-  40 % of the cycle that its port-to-port paths keep. The dispatch module
-  misses setup by 68.3 ps and hold by 56.6 ps on its first attempt. The
-  compact cores now set for the units and dispatch modules have not been laid
-  out. The bank arbiter has no layout setting left to try that keeps the port
-  budget, because its paths hold no flop.
-- The port budget gives `clk_io` one source latency, the midpoint of the
-  unit's insertion delays over both corners, because `set_clock_latency` takes
-  no corner here. A deep tree therefore puts it above every BC delay and below
-  every WC delay, which costs hold on output paths at BC and on input paths at
-  WC. Units with shallow trees are not affected.
-- `make synth` of the dual variant leaves -1.66 ps of hold slack at the fast
-  corner with the ideal clock, on register-file write-data pins that a bank
-  flop drives directly. The flow's hold repair on the unplaced netlist found
-  8,192 such endpoints and did not finish its first pass in 55 minutes on the
-  third attempt, so there is no dual figure after the hold repair. Layout
-  repairs the same pins after clock tree synthesis.
+  pass `make pnr` on every unit of both variants and of the L1. On the current budget
+  20 of 25 engine units and 4 of 7 L1 units pass all four checks. The dual
+  bank arbiter fails, and the single collector and the dual units, crossbar
+  and dispatch modules have not been laid out on the current budget. The
+  collector's run was stopped in detailed routing when the machine ran out
+  of memory beside the other runs.
+  The dual register file passes with its hold margin of 15 ps, after
+  missing hold by 9.7 ps at BC before the margin. The collector's units module failed
+  clock tree synthesis on its second attempt (worst hold -28 ps at the
+  repair's buffer limit). The bank arbiter misses setup by 80.6 ps at WC on
+  the current budget, as on its best of two earlier attempts, in the 40 % of the cycle that its port-to-port
+  paths keep, and it has no layout setting left to try that keeps the port
+  budget, because its paths hold no flop. The dispatch module missed setup
+  by 68.3 ps and hold by 56.6 ps on its first attempt. The compact cores now
+  set for the units and dispatch modules have not been laid out.
+- Output port checks take the reference pin's late arrival as the capture
+  edge for setup and its early arrival for hold, which is in the outputs'
+  favour by that pin's own spread of early and late arrival (6.7 ps at WC
+  and 3.0 ps at BC on the dual accept module). Input checks take the other
+  side. The port delays are not reduced by it.
 - The L1's per-warp progress bound is loose. Every waiting warp may hold for
   up to `HOLD_LIMIT` cycles before a given warp's turn, so the specification
   bounds a warp whose rejected lanes lie in one line at 49,248 cycles, and
@@ -524,12 +498,11 @@ memory-interface testbenches at the layout sizes.
   of 1 and 2 with every resend one cycle after its reject. Four or more warps
   are not modelled, and the model picks the next holder when the hold starts,
   where the tag unit searches one cycle earlier.
-- The L1 layout is incomplete. `make pnr` lays out its seven units at 4 lanes,
-  and their synthesis passes. The control registers, the response unit and
-  the request intake pass. The coalescer and the data array runs were stopped
-  in routing when the machine ran out of memory beside a test run, so they
-  have no result, and the lookup and the memory interface have not been laid
-  out. The memory
+- The L1 layout is incomplete. The control registers, the response unit, the
+  request intake and the coalescer pass. The lookup, the data array and the
+  memory interface have no layout. The data array's one run was stopped in
+  routing when the machine ran out of memory beside other runs, and the
+  lookup and the memory interface have not been run. The memory
   interface (76,788 cells) and the lookup (78,413 cells) hold line-wide FIFOs,
   the tag array and the PRT, which do not shrink with the lane count, so they
   stay above the size that routes beside other runs on this machine. Their
@@ -574,11 +547,14 @@ memory-interface testbenches at the layout sizes.
   ever unacknowledged. The memory interface's layout build, with a FIFO of
   depth 2, gives no slot above 1,021, and the tests follow that rule.
 - `.ci/run` has not been shown to finish within 45 minutes. Its last run
-  took 54 minutes on a machine that was also running two layout flows, and no
-  run has been made on an otherwise idle machine.
+  took 61 minutes on a machine that was also running layout flows and a
+  full-size synthesis, and no run has been made on an otherwise idle machine.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and the single variant meets 2,200 ps only after the
-  flow's port buffering and `repair_design`.
+  flow's port buffering and `repair_design`. The synchronized reset is timed
+  there through the buffer tree that `repair_design` builds before
+  placement, and no top is laid out, so its recovery and removal have not
+  been timed on a placed tree with wires.
 - The gate-level `smoke` run uses the flop models of `dv/gls/cells` in place of
   the library's own, for the reason given above. Only the Icarus reset check
   runs on the library's flop models, because the top-level testbench does not
