@@ -275,6 +275,18 @@ endif
 # default search stops short of that.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
 
+# The L1 data array's macros stand in rows against the core edge, with
+# channels of about 4 um between them. Hold buffers on its write-data inputs
+# are placed at their pins on that edge, and after the tree 3 of 2,869 found
+# no free site within 60 um. Its legalizer searches 150 um.
+ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),l1-data)
+  export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
+endif
+
 # Port delays are budgeted against the built clock tree in every layout, and
 # the tops also time their synchronized reset from clock tree synthesis on
 export PRE_CTS_TCL        = $(YWS_ROOT)/syn/pre_cts.tcl
+
+# The repairs after global routing legalize their buffers as far as
+# placement does
+export PRE_GLOBAL_ROUTE_TCL = $(YWS_ROOT)/syn/legalize.tcl

@@ -101,6 +101,9 @@ proc yws_io_budget_set {} {
           [get_full_name $reference] $reference_wc $reference_bc]
 }
 
+# The hold repair after the tree legalizes its buffers as far as placement does
+source [file join [file dirname [info script]] legalize.tcl]
+
 rename clock_tree_synthesis yws_flow_clock_tree_synthesis
 proc clock_tree_synthesis { args } {
   yws_flow_clock_tree_synthesis {*}$args
