@@ -273,15 +273,17 @@ endif
 # Placement buffers macro pins from on top of macros that stand at the core
 # edge, so the nearest free row can be about 30 um away. The legalizer's
 # default search stops short of that.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {60 60}
+YWS_DISPLACEMENT          = 60
 
 # The L1 data array's macros stand in rows against the core edge, with
 # channels of about 4 um between them. Hold buffers on its write-data inputs
 # are placed at their pins on that edge, and after the tree 3 of 2,869 found
 # no free site within 60 um. Its legalizer searches 150 um.
 ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),l1-data)
-  export DETAIL_PLACEMENT_ARGS = -max_displacement {150 150}
+  YWS_DISPLACEMENT        = 150
 endif
+export DETAIL_PLACEMENT_ARGS = -max_displacement {$(YWS_DISPLACEMENT) $(YWS_DISPLACEMENT)}
+export YWS_LEGALIZE_ARGS     = $(DETAIL_PLACEMENT_ARGS)
 
 # Port delays are budgeted against the built clock tree in every layout, and
 # the tops also time their synchronized reset from clock tree synthesis on
