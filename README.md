@@ -215,7 +215,10 @@ the 5 % and 30 % port delays keep their share of the cycle at WC and at BC. A
 unit without flops keeps `clk_io` on the ideal clock. A layout passes with
 every net routed, no router DRC violation and no negative setup or hold slack
 at either corner. The register file's macros are packed with narrow halos,
-because the detailed router's memory grows with the die.
+because the detailed router's memory grows with the die. The tree and routing
+steps legalize their repair buffers as far as placement does
+(`syn/legalize.tcl`), because a hold buffer on an input is placed at its pin
+on the die edge, where macros can stand against the core edge.
 
 `make pnr` lays out the seven L1 units as well, each as its own top of a third
 flow variant, `l1`, at 4 lanes (`PNR_L1_LANES`), with the same rules. A line
@@ -267,11 +270,11 @@ was measured on. The sections that follow give the detail.
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `704ca75`, `90086fc`        | no negative setup, hold, recovery or removal slack at WC or BC |
 | L1 full-size synthesis                  | `make synth`          | `704ca75`, `90086fc`        | no negative setup, hold, recovery or removal slack at WC or BC |
-| Unit layouts                            | `make pnr`            | per row of the layout tables | 20 of 25 engine units and 4 of 7 L1 units pass at WC and BC |
-| Line, branch and cover-point coverage   | `make coverage`       | `90086fc`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
-| Proofs                                  | `make formal`         | `90086fc`                   | 28 of 28, none bounded                                      |
+| Unit layouts                            | `make pnr`            | per row of the layout tables | 23 of 25 engine units and 5 of 7 L1 units pass at WC and BC |
+| Line, branch and cover-point coverage   | `make coverage`       | `a5e5f51`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `a5e5f51`                   | 28 of 28, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
-| Planted faults                          | `make mutants-check`  | `90086fc`                   | 58 of 58 recorded kills                                     |
+| Planted faults                          | `make mutants-check`  | `a5e5f51`                   | 58 of 58 recorded kills                                     |
 
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
@@ -347,16 +350,14 @@ BC. Cells are counted after synthesis and in the final layout, without
 filler, tap and decap cells. Each row names the commit it was laid out on,
 and the engine RTL of every row is that of this README. At `67e7a8b` the
 reference pin was the flop nearest the middle of the clock latency report's
-range, which sits at the early end of each corner's flops, and at `986bc2b`
-it is taken from the flops' own arrivals, as described above. Rows marked
-not judged were laid out before the current budget, with one `clk_io`
-latency for both corners, and were judged on setup at WC and hold at BC
-only. Their other two figures were not measured, so they are not passes.
-The rows were run two to four flows at a time beside other builds.
+range, which sits at the early end of each corner's flops, and from
+`986bc2b` on it is taken from the flops' own arrivals, as described above.
+At `a5e5f51` the tree and routing steps legalize with the placement step's
+reach. The rows were run two to five flows at a time beside other builds.
 
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Run time (min) | Result     |
 |---------------------|---------|---------------------------|--------|------------|-----------------|---------------|---------------|--------------|--------------|-----|----------|----------------|------------|
-| Single, collector   |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Single, collector   | 18726e4 | 27,968 / 26,569           | 0      | 3,943      | 53              | +118.2        | +541.5        | +41.0        | +12.8        | 0   | 0        | 42             | pass       |
 | Single, ibuf        | 986bc2b | 8,661 / 9,931             | 0      | 1,309      | 40              | +329.2        | +637.8        | +103.1       | +47.6        | 0   | 0        | 21             | pass       |
 | Single, scoreboard  | 986bc2b | 4,813 / 5,000             | 0      | 654        | 37              | +616.0        | +1,111.7      | +89.9        | +39.4        | 0   | 0        | 10             | pass       |
 | Single, stack       | 986bc2b | 3,784 / 4,254             | 3      | 1,625      | 21              | +508.1        | +703.2        | +70.5        | +9.1         | 0   | 0        | 13             | pass       |
@@ -374,10 +375,10 @@ The rows were run two to four flows at a time beside other builds.
 | Dual, csr           | 986bc2b | 2,996 / 3,494             | 0      | 437        | 39              | +97.7         | +540.6        | +81.3        | +37.0        | 0   | 0        | 11             | pass       |
 | Dual, regfile       | 986bc2b | 3,049 / 5,130             | 16     | 6,285      | 47              | +1,066.0      | +1,263.1      | +62.3        | +3.8         | 0   | 0        | 19             | pass       |
 | Dual, oc_alloc      | 67e7a8b | 973 / 1,331               | 0      | 132        | 45              | +227.1        | +582.2        | +115.9       | +51.9        | 0   | 0        | 4              | pass       |
-| Dual, oc_units      |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Dual, oc_units      |         |                           |        |            |                 |               |               |              |              |     |          |                | unfinished |
 | Dual, oc_bank_arb   | 986bc2b | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.6         | +415.5        | +321.7       | +268.3       | 0   | 0        | 30             | fail       |
-| Dual, oc_xbar       |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
-| Dual, oc_dispatch   |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| Dual, oc_xbar       | 18726e4 | 54,400 / 52,892           | 0      | 4,872      | 31              | +342.8        | +574.0        | +372.1       | +291.3       | 0   | 0        | 66             | pass       |
+| Dual, oc_dispatch   | 18726e4 | 8,501 / 14,405            | 0      | 1,489      | 30              | +49.4         | +477.4        | +100.2       | +49.8        | 0   | 0        | 36             | pass       |
 | Dual, oc_accept     | 986bc2b | 537 / 582                 | 0      | 78         | 39              | +750.6        | +823.4        | +105.0       | +50.9        | 0   | 0        | 4              | pass       |
 | Dual, oc_credit     | 67e7a8b | 48 / 64                   | 0      | 9          | 46              | +716.3        | +802.9        | +106.7       | +62.0        | 0   | 0        | 3              | pass       |
 | Dual, age_matrix    | 67e7a8b | 933 / 1,225               | 0      | 136        | 42              | +577.7        | +745.0        | +112.6       | +54.5        | 0   | 0        | 5              | pass       |
@@ -395,14 +396,14 @@ with the flow's delay script instead of the area script, which gave 11,446
 cells and a worse start, -221 ps after the tree and -302 ps after global
 routing, so it was stopped in detailed routing and the area script kept.
 
-The dual dispatch module spread 1,011 um2 of cells over its 200 um pin-bound
-die, so each credit input reached the pipe flops through up to eight
-buffers. It missed setup by 68.3 ps at WC and hold by 56.6 ps at BC after
-routing, and its detailed routing peaked at 19 GB. The units module failed
-clock tree synthesis on the same kind of die, with the hold repair stopped at
-its buffer limit after 9,803 buffers and 4,846 endpoints left (worst -28 ps).
-Both modules now have their cells packed in a core in the middle of the die
-(120 um for the units module, 70 um for dispatch, `syn/config.mk`).
+The dual units and dispatch modules have their cells packed in a core in the
+middle of the pin-bound die (120 um and 70 um, `syn/config.mk`). Spread over
+the whole die, the dispatch module missed setup by 68.3 ps at WC and hold by
+56.6 ps at BC, and the units module failed clock tree synthesis with its hold
+repair at the buffer limit. With the 70 um core the dispatch module passes.
+
+The run times of the crossbar and the L1 memory interface include detailed
+routing runs that were stopped for memory and restarted from global routing.
 
 `make pnr` gave the L1 unit layouts below, at 4 lanes and with the same
 rules, budget and corners, each on the L1 RTL of this README.
@@ -413,9 +414,9 @@ rules, budget and corners, each on the L1 RTL of this README.
 | L1, resp            | 986bc2b | 7,718 / 7,802             | 0      | 1,153      | 37              | +415.5        | +1,039.9      | +85.7        | +37.6        | 0   | 0        | 19             | pass       |
 | L1, req             | 986bc2b | 17,421 / 16,833           | 0      | 2,328      | 38              | +831.2        | +1,211.0      | +88.3        | +39.6        | 0   | 0        | 29             | pass       |
 | L1, coalesce        | 986bc2b | 18,420 / 19,949           | 0      | 2,797      | 19              | +156.2        | +546.2        | +76.1        | +33.7        | 0   | 0        | 51             | pass       |
-| L1, lookup          |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
-| L1, data            |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
-| L1, mem             |         |                           |        |            |                 |               |               |              |              |     |          |                | not run    |
+| L1, lookup          | 18726e4 | 37,191 / none             | 0      |            |                 |               |               |              |              |     |          |                | fail       |
+| L1, data            | a5e5f51 | 16,665 / none             | 64     |            |                 |               |               |              |              |     |          |                | fail       |
+| L1, mem             | 18726e4 | 27,658 / 26,696           | 0      | 3,577      | 18              | +602.3        | +754.5        | +101.7       | +51.2        | 0   | 0        | 38             | pass       |
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -433,13 +434,13 @@ These figures were measured on commit `e60909b`. The streaming-miss figure was
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
-`.ci/run` was run on a clean clone of commit `90086fc` with an empty home
-directory, on a machine that was also running layout flows and the dual
-variant's synthesis timing. It took 61 minutes (lint, elaboration and tests
-22, coverage under 1, planted faults beside the proofs 39) and closed with
-624 passed and 0 failed. Later commits change documents only.
+`.ci/run` was run on a clean clone of commit `a5e5f51` with an empty home
+directory, held to 6 of the machine's 8 cores and beside three to four layout flows.
+It took 35 minutes (lint, elaboration and tests 12, coverage under 1, planted
+faults beside the proofs 22) and closed with 624 passed and 0 failed. Later
+commits change documents only.
 
-| Check                                             | Result on `90086fc`                           |
+| Check                                             | Result on `a5e5f51`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
 | `make test`, engine and L1 unit and top-level runs | 526 passed, 0 failed                         |
@@ -455,21 +456,29 @@ memory-interface testbenches at the layout sizes.
 ## Known issues
 
 - `make pnr` fails, and release 1.0 has not been made, because a release must
-  pass `make pnr` on every unit of both variants and of the L1. On the current budget
-  20 of 25 engine units and 4 of 7 L1 units pass all four checks. The dual
-  bank arbiter fails, and the single collector and the dual units, crossbar
-  and dispatch modules have not been laid out on the current budget. The
-  collector's run was stopped in detailed routing when the machine ran out
-  of memory beside the other runs.
-  The dual register file passes with its hold margin of 15 ps, after
-  missing hold by 9.7 ps at BC before the margin. The collector's units module failed
-  clock tree synthesis on its second attempt (worst hold -28 ps at the
-  repair's buffer limit). The bank arbiter misses setup by 80.6 ps at WC on
-  the current budget, as on its best of two earlier attempts, in the 40 % of the cycle that its port-to-port
-  paths keep, and it has no layout setting left to try that keeps the port
-  budget, because its paths hold no flop. The dispatch module missed setup
-  by 68.3 ps and hold by 56.6 ps on its first attempt. The compact cores now
-  set for the units and dispatch modules have not been laid out.
+  pass `make pnr` on every unit of both variants and of the L1. On the current
+  budget 23 of 25 engine units and 5 of 7 L1 units pass all four checks.
+  - The dual bank arbiter misses setup by 80.6 ps at WC, as on its best of two
+    earlier attempts, in the 40 % of the cycle that its port-to-port paths
+    keep. It has no layout setting left to try that keeps the port budget,
+    because its paths hold no flop.
+  - The L1 data array fails on its second attempt. Its 64 macros stand in rows
+    against the core edge with channels of about 4 um between them, and the
+    2,856 hold buffers on its write-data inputs, placed at the pins on that
+    edge, leave global routing with 300 overflowed edges (206 of them on M6).
+    Its best figure is +161.5 ps of setup at WC after the tree. On the first
+    attempt 23 of its hold buffers found no free site within the legalizer's
+    default reach, which is why the tree and routing steps now legalize as far
+    as placement does.
+  - The L1 lookup's detailed routing needs more memory than this machine has.
+    Its third run, with no other layout in detailed routing but beside a
+    `.ci/run`, was stopped at 19.4 GB in the first pass. The two runs before
+    it were stopped beside other layouts.
+  - The dual collector's units module has not been laid out to the end with
+    its 120 um core. Spread over its whole die it failed clock tree synthesis
+    on its second attempt (worst hold -28 ps at the repair's buffer limit).
+  - The dual register file passes with its hold margin of 15 ps, after missing
+    hold by 9.7 ps at BC before the margin.
 - Output port checks take the reference pin's late arrival as the capture
   edge for setup and its early arrival for hold, which is in the outputs'
   favour by that pin's own spread of early and late arrival (6.7 ps at WC
