@@ -479,6 +479,12 @@ memory-interface testbenches at the layout sizes.
     on its second attempt (worst hold -28 ps at the repair's buffer limit).
   - The dual register file passes with its hold margin of 15 ps, after missing
     hold by 9.7 ps at BC before the margin.
+- The final timing reads the macro libraries (`fakeram7_256x32` and, in the
+  L1, `fakeregfile_64x64`) for the WC corner, and refuses them for BC as a
+  library already read (STA-1140). The macros come with one timing library
+  each, so their pins are timed at BC with that library's figures. How the
+  BC figures of the units with macros depend on it was not measured.
+- No router DRC check runs after filler insertion.
 - Output port checks take the reference pin's late arrival as the capture
   edge for setup and its early arrival for hold, which is in the outputs'
   favour by that pin's own spread of early and late arrival (6.7 ps at WC
