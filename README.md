@@ -481,9 +481,9 @@ memory-interface testbenches at the layout sizes.
     hold by 9.7 ps at BC before the margin.
 - The final timing reads the macro libraries (`fakeram7_256x32` and, in the
   L1, `fakeregfile_64x64`) for the WC corner, and refuses them for BC as a
-  library already read (STA-1140). The macros come with one timing library
-  each, so their pins are timed at BC with that library's figures. How the
-  BC figures of the units with macros depend on it was not measured.
+  library already read (STA-1140). Macro pins are still timed at BC (the
+  register files' worst BC hold is at macro write-data pins), but which
+  library figures the BC checks use there was not checked.
 - No router DRC check runs after filler insertion.
 - Output port checks take the reference pin's late arrival as the capture
   edge for setup and its early arrival for hold, which is in the outputs'
