@@ -399,8 +399,7 @@ routing, so it was stopped in detailed routing and the area script kept.
 The dual units and dispatch modules have their cells packed in a core in the
 middle of the pin-bound die (120 um and 70 um, `syn/config.mk`). Spread over
 the whole die, the dispatch module missed setup by 68.3 ps at WC and hold by
-56.6 ps at BC, and the units module failed clock tree synthesis with its hold
-repair at the buffer limit. With the 70 um core the dispatch module passes.
+56.6 ps at BC, and with the 70 um core it passes.
 
 The run times of the crossbar and the L1 memory interface include detailed
 routing runs that were stopped for memory and restarted from global routing.
@@ -435,10 +434,10 @@ taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
 `.ci/run` was run on a clean clone of commit `a5e5f51` with an empty home
-directory, held to 6 of the machine's 8 cores and beside three to four layout flows.
-It took 35 minutes (lint, elaboration and tests 12, coverage under 1, planted
-faults beside the proofs 22) and closed with 624 passed and 0 failed. Later
-commits change documents only.
+directory, held to 6 of the machine's 8 cores and beside three to four
+layout flows. It took 35 minutes (lint, elaboration and tests 12, coverage
+under 1, planted faults beside the proofs 22) and closed with 624 passed and
+0 failed. Later commits change documents only.
 
 | Check                                             | Result on `a5e5f51`                           |
 |---------------------------------------------------|-----------------------------------------------|
@@ -468,8 +467,7 @@ memory-interface testbenches at the layout sizes.
     edge, leave global routing with 300 overflowed edges (206 of them on M6).
     Its best figure is +161.5 ps of setup at WC after the tree. On the first
     attempt 23 of its hold buffers found no free site within the legalizer's
-    default reach, which is why the tree and routing steps now legalize as far
-    as placement does.
+    default reach.
   - The L1 lookup's detailed routing needs more memory than this machine has.
     Its third run, with no other layout in detailed routing but beside a
     `.ci/run`, was stopped at 19.4 GB in the first pass. The two runs before
