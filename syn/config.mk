@@ -268,9 +268,15 @@ endif
 # In the dual register file each bank flop drives the write-data pins of one
 # macro with no cell between. Those paths met hold after the tree with 99
 # buffers and then lost 9.7 ps in routing, so hold is repaired with a margin
-# at the tree and after global routing.
+# at the tree and after global routing. The L1 lookup's flops drive the
+# write-data pins of its waiter-record tile in the same way, and met hold
+# after global routing but missed it by 8.9 ps at BC after detailed routing,
+# so it gets a wider margin.
 ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),dual-regfile)
   export HOLD_SLACK_MARGIN   = 15
+endif
+ifeq ($(FLOW_VARIANT)-$(YWS_UNIT),l1-lookup)
+  export HOLD_SLACK_MARGIN   = 25
 endif
 
 # The L1 data array's 64 macros take 22,470 um2. Packed by the macro placer
