@@ -653,6 +653,7 @@ Label                             Proof                                        P
 ``a_fv_oc_bank_port``             ``collector_single``, ``collector_dual``     One access per bank in C2, writes counted, and the C2 read is the C1 grant with its row
 ``a_fv_oc_warp_order``            ``collector_single``, ``collector_dual``     A unit dispatches only when it is the oldest unit of its warp
 ``a_fv_oc_read_bound``            ``collector_single``, ``collector_dual``     A pending read is granted within 5 cycles in which its bank is not urgent
+``a_fv_oc_bank_one``              ``collector_single``, ``collector_dual``     Every pending source reads exactly one bank
 ``a_fv_oc_lane_once``             ``collector_single``, ``collector_dual``     Each LDST lane is accepted once and only if requested
 ``a_fv_oc_lane_all``              ``collector_single``, ``collector_dual``     An LDST unit frees only after every lane has been accepted
 ``a_fv_oc_free_empty``            ``collector_single``, ``collector_dual``     An LDST unit frees only on an empty reject mask

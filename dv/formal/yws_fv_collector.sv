@@ -507,6 +507,20 @@ module yws_fv_collector
     end
   end
 
+  // Pending sources without exactly one bank
+  logic bank_not_one;
+
+  always_comb begin
+    bank_not_one = 1'b0;
+    for (int u = 0; u < NUM_CU; u++) begin
+      for (int k = 0; k < NUM_SRC; k++) begin
+        bank_not_one |= dut.unit_pending_c1[u][k] &&
+                        ((dut.unit_bank_x[u][k] == '0) ||
+                         ((dut.unit_bank_x[u][k] & (dut.unit_bank_x[u][k] - 1'b1)) != '0));
+      end
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -517,6 +531,7 @@ module yws_fv_collector
       a_fv_oc_bank_port : assert (!port_clash);
       a_fv_oc_warp_order : assert (!order_wrong);
       a_fv_oc_read_bound : assert (!read_late);
+      a_fv_oc_bank_one : assert (!bank_not_one);
       a_fv_oc_credit_held : assert (!credit_lost);
       a_free_registered : assert (!free_wrong);
       if (watch_ldst_q && unit_valid[watch_unit]) begin

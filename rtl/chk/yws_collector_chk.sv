@@ -381,6 +381,14 @@ module yws_collector_chk
         unit_port_x[u]
     ))
     else $error("collector: unit %0d belongs to no single port", u);
+
+    for (genvar k = 0; k < NUM_SRC; k++) begin : g_source
+      a_bank_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) unit_pending_c1[u][k] |-> $onehot(
+          yws_collector.unit_bank_x[u][k]
+      ))
+      else $error("collector: unit %0d source %0d reads no single bank", u, k);
+    end
   end
 
   /* verilator lint_on SYNCASYNCNET */
