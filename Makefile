@@ -296,12 +296,17 @@ synth:
 # (PNR_DUAL_UNITS). The dual collector is about 111,000 cells at this size,
 # four times the single one, whose routing already peaks at 8.5 GB, so it is
 # laid out module by module.
-PNR_WARPS      ?= 4
-PNR_LANES      ?= 2
-PNR_UNITS      ?= collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile
-PNR_DUAL_UNITS ?= ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
+# The second scheduler's instruction buffer differs by its scheduler number
+# (ibuf_sched1), and the reset synchronizer of the tops is laid out once.
+PNR_SINGLE_ALL := reset_sync collector ibuf scoreboard stack sched warp_ctrl writeback csr \
+                  regfile
+PNR_DUAL_ALL   := ibuf ibuf_sched1 scoreboard stack sched warp_ctrl writeback csr regfile \
                   oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
                   age_matrix
+PNR_WARPS      ?= 4
+PNR_LANES      ?= 2
+PNR_UNITS      ?= $(PNR_SINGLE_ALL)
+PNR_DUAL_UNITS ?= $(PNR_DUAL_ALL)
 PNR_CORES      ?= 2
 PNR_PARALLEL   ?= 2
 PNR_MODE       ?= run
@@ -315,8 +320,9 @@ PNR_HOME       := $(abspath $(BUILD))/pnr
 # lane count, so their layouts are also built with a shallower request FIFO
 # and with fewer sets and PRT entries, at 27,658 and 37,191 cells. The units
 # are listed from the smallest expected layout up.
+PNR_L1_ALL     := resp csr req coalesce data mem lookup
 PNR_L1_LANES   ?= 4
-PNR_L1_UNITS   ?= resp csr req coalesce data mem lookup
+PNR_L1_UNITS   ?= $(PNR_L1_ALL)
 
 # PNR_VARIANTS selects the blocks laid out, any of single, dual and l1
 PNR_VARIANTS   ?= single dual l1
@@ -340,12 +346,26 @@ PNR_UNIT_RUN    = $(PNR_SIZE) NUM_CORES=$(PNR_CORES) PNR_HOME=$(PNR_HOME) xargs 
 # lists its cells and macros
 PNR_EARLY      := $(filter synth floorplan,$(PNR_MODE))
 
+# Only every unit of every block, laid out at the layout size, passes. A
+# narrower run still prints its table, and fails.
+PNR_ALL_RUNS   := $(addprefix single/,$(PNR_SINGLE_ALL)) $(addprefix dual/,$(PNR_DUAL_ALL)) \
+                  $(addprefix l1/,$(PNR_L1_ALL))
+PNR_LEFT_OUT    = $(filter-out $(PNR_RUNS),$(PNR_ALL_RUNS)) $(filter-out $(PNR_ALL_RUNS),$(PNR_RUNS))
+PNR_NARROW      = $(if $(filter-out run report,$(PNR_MODE)),No layout step (PNR_MODE=$(PNR_MODE)).,) \
+                  $(if $(strip $(PNR_LEFT_OUT)),Runs left out or added: $(strip $(PNR_LEFT_OUT)).,) \
+                  $(if $(filter 4-2-4,$(PNR_WARPS)-$(PNR_LANES)-$(PNR_L1_LANES)),,Not at 4 warps, 2 lanes and 4 L1 lanes.)
+
 .PHONY: pnr gls
 pnr:
+	@rm -f $(foreach run,$(PNR_RUNS),$(PNR_HOME)/units/$(run)/result $(PNR_HOME)/units/$(run)/early_result)
 	@printf '%s\n' $(PNR_RUNS_ALONE) | $(call PNR_UNIT_RUN,1)
 	@printf '%s\n' $(PNR_RUNS_PAIRS) | $(call PNR_UNIT_RUN,$(PNR_PARALLEL))
-	@python3 syn/pnr_report.py $(if $(PNR_EARLY),early-summary,summary) \
-	  $(addprefix $(PNR_HOME)/units/,$(addsuffix /$(if $(PNR_EARLY),early_result,result),$(PNR_RUNS)))
+	@status=0; \
+	 python3 syn/pnr_report.py $(if $(PNR_EARLY),early-summary,summary) \
+	   $(addprefix $(PNR_HOME)/units/,$(addsuffix /$(if $(PNR_EARLY),early_result,result),$(PNR_RUNS))) \
+	   || status=1; \
+	 if [ -n "$(strip $(PNR_NARROW))" ]; then echo "pnr: not a full layout run, FAIL. $(strip $(PNR_NARROW))"; status=1; fi; \
+	 exit $$status
 
 # Gate-level runs synthesize their own netlist with the flow's synthesis step
 # and the layout configuration, so they need no layout run

@@ -8,9 +8,9 @@ ifeq ($(filter single dual l1,$(FLOW_VARIANT)),)
   $(error FLOW_VARIANT must be single, dual or l1, got '$(FLOW_VARIANT)')
 endif
 
-YWS_UNITS := collector ibuf scoreboard stack sched warp_ctrl writeback csr regfile \
-             oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
-             age_matrix
+YWS_UNITS := reset_sync collector ibuf ibuf_sched1 scoreboard stack sched warp_ctrl writeback \
+             csr regfile oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept \
+             oc_credit age_matrix
 YWS_L1_UNITS := req coalesce lookup data mem resp csr
 ifeq ($(FLOW_VARIANT),l1)
   YWS_BLOCK_UNITS := $(YWS_L1_UNITS)
@@ -29,6 +29,9 @@ YWS_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 # Design
 # ============================================================================
 
+# A unit laid out twice with other parameters names its module
+YWS_MODULE_ibuf_sched1    = ibuf
+
 export PLATFORM           = asap7
 export DESIGN_NICKNAME    = yws
 ifeq ($(YWS_UNIT),)
@@ -36,7 +39,7 @@ ifeq ($(YWS_UNIT),)
 else ifeq ($(FLOW_VARIANT),l1)
   export DESIGN_NAME      = yws_l1_$(YWS_UNIT)
 else
-  export DESIGN_NAME      = yws_$(YWS_UNIT)
+  export DESIGN_NAME      = yws_$(or $(YWS_MODULE_$(YWS_UNIT)),$(YWS_UNIT))
 endif
 
 ifeq ($(FLOW_VARIANT),l1)
@@ -90,6 +93,7 @@ YWS_DUAL_regfile          = NUM_BANKS 8 BANK_ROWS 256
 YWS_DUAL_csr              = NUM_SCHED 2 NUM_BANKS 8 NUM_CU 16
 YWS_DUAL_scoreboard       = NUM_SCHED 2 NUM_BANKS 8
 YWS_DUAL_ibuf             = NUM_SCHED 2
+YWS_DUAL_ibuf_sched1      = NUM_SCHED 2 SCHED_ID 1
 YWS_DUAL_stack            = NUM_SCHED 2
 YWS_DUAL_sched            = NUM_SCHED 2
 YWS_DUAL_warp_ctrl        = NUM_SCHED 2

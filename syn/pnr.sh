@@ -36,10 +36,17 @@ else
   size="$warps warps, $lanes lanes"
 fi
 pnr_home=${PNR_HOME:-$root/build/pnr}
+work=$pnr_home/units/$variant/$unit
 export TMPDIR=/tmp
 
-# A unit that stops early still leaves a result line for the summary
-result_file=
+# A unit that stops early still leaves a result line for the summary, and
+# never the line of an earlier run
+if [[ $mode == synth || $mode == floorplan ]]; then
+  result_file=$work/early_result
+else
+  result_file=$work/result
+fi
+rm -f "$work/result" "$work/early_result"
 fail() {
   echo "pnr $variant $unit: $*" >&2
   if [[ -n $result_file ]]; then
@@ -61,9 +68,9 @@ flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
       FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-2}"
       YWS_NUM_WARPS="$warps" YWS_NUM_LANES="$lanes")
 
-work=$pnr_home/units/$variant/$unit
 flow+=(YWS_UNIT="$unit" WORK_HOME="$work")
-"${flow[@]}" -s print-DESIGN_NAME > /dev/null 2>&1 || fail "unknown unit $unit"
+design=$("${flow[@]}" -s print-DESIGN_NAME 2> /dev/null | sed -n 's/^DESIGN_NAME: //p') || true
+[[ -n $design ]] || fail "unknown unit $unit"
 results=$work/results/asap7/yws/$variant
 reports=$work/reports/asap7/yws/$variant
 logs=$work/logs/asap7/yws/$variant
@@ -84,6 +91,14 @@ if [[ $mode != report ]]; then
 fi
 mkdir -p "$work"
 
+# A layout is judged again only at the size it was laid out at
+if [[ $mode == report ]]; then
+  [[ -s $work/size ]] || fail "no size recorded in $work/size"
+  [[ $(< "$work/size") == "$size" ]] || fail "laid out at $(< "$work/size"), not at $size"
+else
+  echo "$size" > "$work/size"
+fi
+
 # ============================================================================
 # Synthesis or floorplan only
 # ============================================================================
@@ -102,7 +117,7 @@ if [[ $mode == synth || $mode == floorplan ]]; then
     tail -40 "$work/flow.log"
     fail "flow $mode step failed, see $work/flow.log"
   fi
-  early_args=(--variant "$variant" --top "$top" --size "$size" --mode "$mode"
+  early_args=(--variant "$variant" --top "$top" --design "$design" --size "$size" --mode "$mode"
               --synth-stat "$reports/synth_stat.txt" --wall "$work/wall_seconds"
               --result "$result_file")
   if [[ $mode == floorplan ]]; then
@@ -134,8 +149,6 @@ EOF
   exit $?
 fi
 
-result_file=$work/result
-rm -f "$result_file"
 if [[ $mode == run ]]; then
   echo "pnr $variant $unit: $size, log in $work/flow.log"
   start=$SECONDS
@@ -160,7 +173,7 @@ done
 
 # A unit times every path, its rst_n input included, so its final
 # constraints must carry no exception
-if grep -nE "^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing)" \
+if grep -nE "^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_clock_groups|set_case_analysis|set_clock_sense)" \
      "$results/6_final.sdc"; then
   fail "timing exception in $results/6_final.sdc"
 fi
@@ -227,6 +240,9 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts "unrouted \$unrouted"
 
+puts "== unconstrained"
+check_setup -verbose -unconstrained_endpoints -no_clock -loops
+
 puts "== ports"
 foreach port [get_ports *] {
   puts "port [get_full_name \$port] [get_property \$port direction]"
@@ -265,7 +281,7 @@ fi
 # ============================================================================
 
 python3 "$root/syn/pnr_report.py" \
-  --variant "$variant" --top "$top" --size "$size" \
+  --variant "$variant" --top "$top" --design "$design" --size "$size" \
   --sta "$sta_log" --sdc "$results/6_final.sdc" --synth-stat "$reports/synth_stat.txt" \
   --route-log "$logs/5_2_route.log" --logs "$logs" --wall "$work/wall_seconds" \
   --paths "$paths" --details "$work/report.txt" --result "$work/result"

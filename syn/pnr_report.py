@@ -10,6 +10,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# The stated clock, which every layout is timed at
+CLOCK_PERIOD_PS = 2200.0
+
 
 class ReportError(Exception):
     pass
@@ -32,6 +35,14 @@ def need(found, name):
     if name not in found:
         raise ReportError(f"missing section '{name}'")
     return found[name]
+
+
+def parse_slack(text, what):
+    """A slack printed as -0.000 is a violation below the last digit."""
+    value = parse_number(text, what)
+    if text.startswith("-") and value == 0:
+        value = -0.0001
+    return value
 
 
 def parse_number(text, what):
@@ -84,6 +95,9 @@ def read_sta(path):
         raise ReportError("unrouted net count missing")
     result["unrouted_names"] = unrouted_names
 
+    # check_setup prints nothing when every endpoint is timed
+    result["unconstrained"] = [line.strip() for line in need(found, "unconstrained") if line.strip()]
+
     ports = {}
     for line in need(found, "ports"):
         match = re.fullmatch(r"port (\S+) (input|output|bidirect|power|ground)", line)
@@ -107,7 +121,7 @@ def read_sta(path):
                 match = re.fullmatch(r"(\S+)\s+(-?[\d.]+)", line.strip())
                 if not match:
                     raise ReportError(f"cannot parse {delay} {corner} slack line '{line}'")
-                values.append(float(match.group(2)))
+                values.append(parse_slack(match.group(2), f"{delay} {corner} slack"))
             if not values:
                 raise ReportError(f"no {delay} slack at {corner}")
             result[f"slack_{delay}_{corner}"] = min(values)
@@ -129,6 +143,24 @@ def read_sta(path):
 # ============================================================================
 # Port delays in the final constraints
 # ============================================================================
+
+
+def read_clocks(path):
+    """Clock periods of the final constraints, which must all be the stated clock."""
+    text = Path(path).read_text().replace("\\\n", " ")
+    clocks = {}
+    for line in text.splitlines():
+        words = line.split()
+        if not words or words[0] != "create_clock":
+            continue
+        name = re.search(r"-name (\S+)", line)
+        period = re.search(r"-period (\S+)", line)
+        if not name or not period:
+            raise ReportError(f"cannot parse clock line '{line}'")
+        clocks[name.group(1)] = parse_number(period.group(1), "clock period")
+    if "clk" not in clocks:
+        raise ReportError(f"no clock clk in {path}")
+    return [f"{name} {period:g} ps" for name, period in clocks.items() if period != CLOCK_PERIOD_PS]
 
 
 def read_port_delays(path, ports):
@@ -250,7 +282,8 @@ def judge(args):
 
     sta = read_sta(args.sta)
     missing_delays = read_port_delays(args.sdc, sta["ports"])
-    synth_cells = read_synth_cells(args.synth_stat, args.top)
+    wrong_clocks = read_clocks(args.sdc)
+    synth_cells = read_synth_cells(args.synth_stat, args.design)
     drc = read_drc(args.route_log)
     stage_seconds, stages = read_run_time(args.logs)
     wall = parse_number(Path(args.wall).read_text().strip(), "wall time")
@@ -273,6 +306,10 @@ def judge(args):
                 problems.append(f"{check} endpoint violated at {corner}")
     if missing_delays:
         problems.append(f"ports without min or max delay: {missing_delays[:5]}")
+    if wrong_clocks:
+        problems.append(f"clocks not at {CLOCK_PERIOD_PS:g} ps: {wrong_clocks}")
+    if sta["unconstrained"]:
+        problems.append(f"timing check: {'; '.join(sta['unconstrained'][:3])}")
     verdict = "FAIL " + "; ".join(problems) if problems else "PASS"
 
     rows = [
@@ -291,10 +328,11 @@ def judge(args):
         ("Router DRC violations", f"{drc}"),
         ("Unrouted nets", f"{sta['unrouted']}"),
         ("Ports without min or max delay", f"{len(missing_delays)}"),
+        ("Timing check findings", f"{len(sta['unconstrained'])}"),
         ("Run time, stages (min)", f"{stage_seconds / 60:.1f} over {stages} steps"),
         ("Run time, wall (min)", f"{wall / 60:.1f}"),
     ]
-    details = [f"== {args.top} layout at 2,200 ps"]
+    details = [f"== {args.top} layout at {CLOCK_PERIOD_PS:,.0f} ps"]
     details += [f"{label:44} {value}" for label, value in rows]
     for corner in CORNERS:
         details.append(f"== worst setup endpoints, {corner}")
@@ -374,7 +412,7 @@ def read_floorplan(path):
 
 def early(argv):
     parser = argparse.ArgumentParser(prog="pnr_report.py early")
-    for name in ("variant", "top", "size", "mode", "synth-stat", "wall", "result"):
+    for name in ("variant", "top", "design", "size", "mode", "synth-stat", "wall", "result"):
         parser.add_argument(f"--{name}", required=True)
     parser.add_argument("--floorplan")
     args = parser.parse_args(argv)
@@ -384,8 +422,8 @@ def early(argv):
         for path in (args.synth_stat, args.wall):
             if not Path(path).is_file() or Path(path).stat().st_size == 0:
                 raise ReportError(f"missing report {path}")
-        cells = read_synth_cells(args.synth_stat, args.top)
-        macros = read_synth_macros(args.synth_stat, args.top)
+        cells = read_synth_cells(args.synth_stat, args.design)
+        macros = read_synth_macros(args.synth_stat, args.design)
         wall = parse_number(Path(args.wall).read_text().strip(), "wall time")
         macro_text = ", ".join(f"{count} {master}" for master, count in sorted(macros.items())) or "0"
         die, utilization, verdict = "-", "-", "PASS"
@@ -465,7 +503,7 @@ def main():
         return early(sys.argv[2:])
 
     parser = argparse.ArgumentParser()
-    for name in ("variant", "top", "size", "sta", "sdc", "synth-stat", "route-log",
+    for name in ("variant", "top", "design", "size", "sta", "sdc", "synth-stat", "route-log",
                  "logs", "wall", "paths", "details", "result"):
         parser.add_argument(f"--{name}", required=True)
     args = parser.parse_args()
