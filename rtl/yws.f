@@ -16,6 +16,7 @@ rtl/yws_oc_xbar.sv
 rtl/yws_oc_credit.sv
 rtl/yws_oc_accept.sv
 rtl/yws_oc_dispatch.sv
+rtl/yws_oc_status.sv
 rtl/yws_collector.sv
 rtl/yws_rf_bank.sv
 rtl/yws_regfile.sv

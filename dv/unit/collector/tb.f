@@ -11,6 +11,7 @@ rtl/yws_oc_xbar.sv
 rtl/yws_oc_dispatch.sv
 rtl/yws_oc_accept.sv
 rtl/yws_oc_credit.sv
+rtl/yws_oc_status.sv
 rtl/yws_collector.sv
 rtl/chk/yws_collector_chk.sv
 rtl/chk/yws_regfile_chk.sv
