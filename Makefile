@@ -302,7 +302,7 @@ PNR_SINGLE_ALL := reset_sync collector ibuf scoreboard stack sched warp_ctrl wri
                   regfile
 PNR_DUAL_ALL   := ibuf ibuf_sched1 scoreboard stack sched warp_ctrl writeback csr regfile \
                   oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept oc_credit \
-                  age_matrix
+                  age_matrix oc_status
 PNR_WARPS      ?= 4
 PNR_LANES      ?= 2
 PNR_UNITS      ?= $(PNR_SINGLE_ALL)

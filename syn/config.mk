@@ -10,7 +10,7 @@ endif
 
 YWS_UNITS := reset_sync collector ibuf ibuf_sched1 scoreboard stack sched warp_ctrl writeback \
              csr regfile oc_alloc oc_units oc_bank_arb oc_xbar oc_dispatch oc_accept \
-             oc_credit age_matrix
+             oc_credit age_matrix oc_status
 YWS_L1_UNITS := req coalesce lookup data mem resp csr
 ifeq ($(FLOW_VARIANT),l1)
   YWS_BLOCK_UNITS := $(YWS_L1_UNITS)
@@ -104,6 +104,7 @@ YWS_DUAL_oc_xbar          = NUM_BANKS 8 NUM_CU 16
 YWS_DUAL_oc_dispatch      = NUM_CU 16
 YWS_DUAL_oc_accept        = NUM_CU 16
 YWS_DUAL_age_matrix       = N 16
+YWS_DUAL_oc_status        = NUM_SCHED 2 NUM_BANKS 8 NUM_CU 16
 ifneq ($(YWS_UNIT),)
   ifeq ($(FLOW_VARIANT),dual)
     export VERILOG_TOP_PARAMS = $(YWS_DUAL_$(YWS_UNIT))
@@ -207,6 +208,10 @@ YWS_DIE_SIDE_oc_units     = 180
 YWS_DIE_SIDE_oc_dispatch  = 200
 YWS_DIE_SIDE_oc_xbar      = 130
 YWS_DIE_SIDE_oc_bank_arb  = 70
+
+# The reset synchronizer's two flops give a 4 um die at the default
+# utilization, too small for detailed placement beside the tap cells
+YWS_DIE_SIDE_reset_sync   = 10
 YWS_DIE_SIDE              = $(YWS_DIE_SIDE_$(YWS_UNIT))
 
 # Spread over the whole of its earlier 330 um die (about 4 %), the units
