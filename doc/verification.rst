@@ -400,7 +400,7 @@ so the checker port lists stay as they are.
 -----------
 
 The figures below were measured by ``make coverage`` inside ``.ci/run`` on
-commit ``638169e``. All 11 unit runs (the dual builds of ``writeback`` and
+commit ``890b320``. All 11 unit runs (the dual builds of ``writeback`` and
 ``csr`` included) and all 182 top-level runs of ``dv/tests/tests.list``
 passed, and their 193 data files were merged. Files that hold only
 declarations, continuous assignments and instances carry no point and are
@@ -426,12 +426,12 @@ yws_oc_xbar.sv         3 / 3 100.0     2 / 2 100.0
 yws_oc_credit.sv       3 / 3 100.0     6 / 6 100.0
 yws_oc_accept.sv     13 / 13 100.0   14 / 14 100.0
 yws_oc_dispatch.sv   13 / 13 100.0   12 / 12 100.0
-yws_collector.sv     20 / 20 100.0     8 / 8 100.0
+yws_oc_status.sv     22 / 22 100.0     8 / 8 100.0
 yws_rf_bank.sv         3 / 3 100.0     8 / 8 100.0
 yws_writeback.sv     13 / 13 100.0   22 / 22 100.0
 yws_csr.sv           33 / 33 100.0   31 / 32  96.9
 yws_top.sv             3 / 3 100.0      none
-Total              350 / 350 100.0 345 / 346  99.7
+Total              352 / 352 100.0 345 / 346  99.7
 ================== ========= ===== ========= =====
 
 Both targets are met and all 23 cover points are hit. The one branch point
