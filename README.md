@@ -197,11 +197,14 @@ single variant is about 68,000 cells at that size, and routing a 60,000-cell
 trial of it needed more than this machine's memory, so each unit of the single
 variant is laid out as its own top, with the register file and the stack on
 `fakeram7_256x32` macros. In a unit the `rst_n` port is an ordinary timed
-input. Every dual unit whose parameters differ is laid out as well. The dual
+input, and the tops' reset synchronizer is laid out as a unit of its own.
+Every dual unit whose parameters differ is laid out as well, the second
+scheduler's instruction buffer among them (`ibuf_sched1`). The dual
 collector is 111,325 cells at this size, about four times the single collector,
 whose detailed routing already peaks at 8.5 GB, so it is laid out by its own
-modules (allocation, units, bank arbiter, crossbar, dispatch, accept, credit
-and age matrix). Its units, dispatch, crossbar and bank arbiter carry far more
+modules (allocation, units, bank arbiter, crossbar, dispatch, accept, credit,
+age matrix, and the status module that holds its unit events, counters and
+protocol errors). Its units, dispatch, crossbar and bank arbiter carry far more
 port bits than their cells' perimeter holds, so their die side is set from the
 pin count, and they are placed for wire length only.
 
@@ -215,7 +218,12 @@ neighbouring flops are then clocked at each corner's own mid-tree delay, so
 the 5 % and 30 % port delays keep their share of the cycle at WC and at BC. A
 unit without flops keeps `clk_io` on the ideal clock. A layout passes with
 every net routed, no router DRC violation and no negative setup or hold slack
-at either corner. The register file's macros are packed with narrow halos,
+at either corner, with a minimum and a maximum delay on every port, every
+clock at 2,200 ps, no timing exception in its final constraints, and no
+unconstrained endpoint, unclocked register or loop (`check_setup`). `make
+pnr` passes only when every unit of the three blocks passed in that run at
+the layout size, and it deletes each unit's earlier result before it starts.
+The register file's macros are packed with narrow halos,
 because the detailed router's memory grows with the die. The tree and routing
 steps legalize their repair buffers as far as placement does
 (`syn/legalize.tcl`), because a hold buffer on an input is placed at its pin
@@ -271,11 +279,11 @@ was measured on. The sections that follow give the detail.
 | L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
 | Engine full-size synthesis              | `make synth`          | `704ca75`, `90086fc`        | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
 | L1 full-size synthesis                  | `make synth`          | `704ca75`, `90086fc`        | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
-| Unit layouts                            | `make pnr`            | per row of the layout tables | 23 of 25 engine units and 5 of 7 L1 units pass at WC and BC |
-| Line, branch and cover-point coverage   | `make coverage`       | `e2f730d`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
-| Proofs                                  | `make formal`         | `e2f730d`                   | 28 of 28, none bounded                                      |
+| Unit layouts                            | `make pnr`            | per row of the layout tables | 27 of 28 engine units and 5 of 7 L1 units pass at WC and BC |
+| Line, branch and cover-point coverage   | `make coverage`       | `890b320`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `890b320`                   | 28 of 28, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
-| Planted faults                          | `make mutants-check`  | `e2f730d`                   | 58 of 58 recorded kills                                     |
+| Planted faults                          | `make mutants-check`  | `890b320`                   | 58 of 58 recorded kills                                     |
 
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
@@ -349,17 +357,24 @@ left to do. The run times were taken beside two to four layout flows.
 layout is timed for setup and hold at the slow corner WC and the fast corner
 BC. Cells are counted after synthesis and in the final layout, without
 filler, tap and decap cells. Each row names the commit it was laid out on,
-and the engine RTL of every row is that of this README. At `67e7a8b` the
+and the engine RTL of every row is that of this README, apart from the single
+collector's, whose bank arbiter and collector are those of before `83a4343`
+and `486aa00` (the same function, proved equal), and which was not laid out
+again after them. At `67e7a8b` the
 reference pin was the flop nearest the middle of the clock latency report's
 range, which sits at the early end of each corner's flops, and from
 `986bc2b` on it is taken from the flops' own arrivals, as described above.
 From `a5e5f51` on, the tree and routing steps legalize with the placement
 step's reach, and from `b1f5321` on the dual units module and the L1 lookup
 have their pins on two layers in each direction. The rows were run two to
-five flows at a time beside other builds.
+five flows at a time beside other builds. The clock period, the wider check
+for timing exceptions and the `check_setup` findings have judged the rows of
+`83a4343` and later, and the L1 lookup's row, and not the older rows, which
+were not run again.
 
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Run time (min) | Result     |
 |---------------------|---------|---------------------------|--------|------------|-----------------|---------------|---------------|--------------|--------------|-----|----------|----------------|------------|
+| Single, reset_sync  | 890b320 | 5 / 12                    | 0      | 3          | 8               | +1,391.2      | +1,472.9      | +73.6        | +33.8        | 0   | 0        | 14             | pass       |
 | Single, collector   | 18726e4 | 27,968 / 26,569           | 0      | 3,943      | 53              | +118.2        | +541.5        | +41.0        | +12.8        | 0   | 0        | 42             | pass       |
 | Single, ibuf        | 986bc2b | 8,661 / 9,931             | 0      | 1,309      | 40              | +329.2        | +637.8        | +103.1       | +47.6        | 0   | 0        | 21             | pass       |
 | Single, scoreboard  | 986bc2b | 4,813 / 5,000             | 0      | 654        | 37              | +616.0        | +1,111.7      | +89.9        | +39.4        | 0   | 0        | 10             | pass       |
@@ -370,6 +385,7 @@ five flows at a time beside other builds.
 | Single, csr         | 67e7a8b | 2,520 / 2,963             | 0      | 369        | 39              | +241.6        | +590.3        | +82.1        | +37.2        | 0   | 0        | 10             | pass       |
 | Single, regfile     | 986bc2b | 2,469 / 3,323             | 16     | 6,048      | 46              | +1,077.5      | +1,216.3      | +70.2        | +2.7         | 0   | 0        | 13             | pass       |
 | Dual, ibuf          | 986bc2b | 4,873 / 5,580             | 0      | 737        | 40              | +292.1        | +621.3        | +100.3       | +46.1        | 0   | 0        | 11             | pass       |
+| Dual, ibuf_sched1   | be93427 | 4,804 / 5,517             | 0      | 730        | 40              | +213.1        | +567.2        | +95.0        | +41.6        | 0   | 0        | 63             | pass       |
 | Dual, scoreboard    | 67e7a8b | 3,088 / 3,261             | 0      | 406        | 38              | +662.9        | +1,156.1      | +102.6       | +46.4        | 0   | 0        | 11             | pass       |
 | Dual, stack         | 986bc2b | 3,054 / 3,375             | 3      | 1,521      | 21              | +603.3        | +733.7        | +88.4        | +35.9        | 0   | 0        | 14             | pass       |
 | Dual, sched         | 67e7a8b | 1,322 / 1,787             | 0      | 176        | 16              | +234.7        | +581.1        | +100.2       | +43.8        | 0   | 0        | 8              | pass       |
@@ -379,12 +395,13 @@ five flows at a time beside other builds.
 | Dual, regfile       | 986bc2b | 3,049 / 5,130             | 16     | 6,285      | 47              | +1,066.0      | +1,263.1      | +62.3        | +3.8         | 0   | 0        | 19             | pass       |
 | Dual, oc_alloc      | 67e7a8b | 973 / 1,331               | 0      | 132        | 45              | +227.1        | +582.2        | +115.9       | +51.9        | 0   | 0        | 4              | pass       |
 | Dual, oc_units      | b1f5321 | 26,195 / none             | 0      |            |                 |               |               |              |              |     |          |                | unfinished |
-| Dual, oc_bank_arb   | 986bc2b | 15,544 / 19,167           | 0      | 1,923      | 44              | -80.6         | +415.5        | +321.7       | +268.3       | 0   | 0        | 30             | fail       |
+| Dual, oc_bank_arb   | 83a4343 | 14,403 / 15,173           | 0      | 1,490      | 34              | +15.7         | +467.6        | +345.4       | +276.7       | 0   | 0        | 69             | pass       |
 | Dual, oc_xbar       | 18726e4 | 54,400 / 52,892           | 0      | 4,872      | 31              | +342.8        | +574.0        | +372.1       | +291.3       | 0   | 0        | 66             | pass       |
 | Dual, oc_dispatch   | 18726e4 | 8,501 / 14,405            | 0      | 1,489      | 30              | +49.4         | +477.4        | +100.2       | +49.8        | 0   | 0        | 36             | pass       |
 | Dual, oc_accept     | 986bc2b | 537 / 582                 | 0      | 78         | 39              | +750.6        | +823.4        | +105.0       | +50.9        | 0   | 0        | 4              | pass       |
 | Dual, oc_credit     | 67e7a8b | 48 / 64                   | 0      | 9          | 46              | +716.3        | +802.9        | +106.7       | +62.0        | 0   | 0        | 3              | pass       |
 | Dual, age_matrix    | 67e7a8b | 933 / 1,225               | 0      | 136        | 42              | +577.7        | +745.0        | +112.6       | +54.5        | 0   | 0        | 5              | pass       |
+| Dual, oc_status     | 890b320 | 721 / 1,172               | 0      | 108        | 54              | +319.6        | +617.6        | +101.7       | +46.0        | 0   | 0        | 7              | pass       |
 
 The single register file's worst BC hold slack (+2.7 ps) is on write-data
 pins of a macro that a bank flop drives directly. The dual register file is
@@ -394,12 +411,12 @@ by 9.7 ps at BC.
 
 The dual crossbar and bank arbiter have no flops, so every path of theirs
 runs from port to port in the 40 % of the cycle that the two port delays
-leave, on the ideal `clk_io`. The crossbar met it. The bank arbiter misses it
-by 80.6 ps at WC (total -4,668 ps) on paths from its requests through the
-conflict check to the register-file read rows. A second attempt mapped it
-with the flow's delay script instead of the area script, which gave 11,446
-cells and a worse start, -221 ps after the tree and -302 ps after global
-routing, so it was stopped in detailed routing and the area script kept.
+leave, on the ideal `clk_io`. The bank arbiter offers each bank every unit
+that has a pending source on it and runs the age check on those bits, while
+the lowest source of each unit and bank is picked beside it. Its worst path
+runs from the pending reads through the age check to the register-file read
+rows, with +15.7 ps left at WC. When the age check waited for the choice of
+source and the per-source grants, the arbiter missed setup by 80.6 ps.
 
 The dual units and dispatch modules have their cells packed in a core in the
 middle of the die (120 um and 70 um, `syn/config.mk`). Spread over the whole
@@ -424,19 +441,22 @@ macros are placed in a fixed array in the middle of its core
 | L1, resp            | 986bc2b | 7,718 / 7,802             | 0      | 1,153      | 37              | +415.5        | +1,039.9      | +85.7        | +37.6        | 0   | 0        | 19             | pass       |
 | L1, req             | 986bc2b | 17,421 / 16,833           | 0      | 2,328      | 38              | +831.2        | +1,211.0      | +88.3        | +39.6        | 0   | 0        | 29             | pass       |
 | L1, coalesce        | 986bc2b | 18,420 / 19,949           | 0      | 2,797      | 19              | +156.2        | +546.2        | +76.1        | +33.7        | 0   | 0        | 51             | pass       |
-| L1, lookup          | b1f5321 | 37,191 / 42,145           | 1      | 6,311      | 39              | +452.7        | +1,048.4      | +7.7         | -8.9         | 0   | 0        | 129            | fail       |
+| L1, lookup          | e3050e6 | 37,191 / 42,157           | 1      | 6,312      | 39              | +440.6        | +1,044.7      | +18.4        | -2.7         | 0   | 0        | 117            | fail       |
 | L1, data            | ab76335 | 16,665 / none             | 64     |            |                 |               |               |              |              |     |          |                | unfinished |
 | L1, mem             | 18726e4 | 27,658 / 26,696           | 0      | 3,577      | 18              | +602.3        | +754.5        | +101.7       | +51.2        | 0   | 0        | 38             | pass       |
 
-The lookup misses hold at BC by 8.9 ps (total -62.7 ps) at the write-data
+The lookup misses hold at BC by 2.7 ps (total -8.8 ps) at six write-data
 pins of a waiter-record tile that flops drive directly. It met hold after
 global routing and lost it in detailed routing, as the dual register file did
-before its hold margin. The data array needed no hold buffers at the tree
-with its macro array, and passed global routing with no overflow, with
-+341.7 ps of setup and +59.7 ps of hold after the repair that follows it,
-the worse corner of each. Its detailed routing was stopped when this
-machine's memory ran short beside that of the dual units module, and was not
-run again.
+before its hold margin. It is therefore repaired with a hold margin of 25 ps
+at the tree and after global routing (`syn/config.mk`), which inserted 12
+hold buffers. Without the margin it missed hold by 8.9 ps.
+
+The data array needed no hold buffers at the tree with its macro array, and
+passed global routing with no overflow, with +341.7 ps of setup and +59.7 ps
+of hold after the repair that follows it, the worse corner of each. Its detailed routing was stopped twice when this
+machine's memory ran short beside another layout, the second time at 15.6 GB
+and 80 % of its first pass.
 
 The L1 performance tests of `make test` measure the targets of the L1
 specification on its fixed workloads (seed 1), and fail below them.
@@ -454,17 +474,17 @@ These figures were measured on commit `e60909b`. The streaming-miss figure was
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
-`.ci/run` was run on a clean clone of commit `e2f730d` with an empty home
-directory, held to 5 of the machine's 8 cores and beside one to two layout
-flows. It took 64 minutes (lint, elaboration and tests 29, coverage under 1,
-planted faults beside the proofs 34) and closed with 624 passed and 0 failed.
+`.ci/run` was run on a clean clone of commit `890b320` with an empty home
+directory, held to 5 of the machine's 8 cores and beside two to three layout
+flows. It took 39 minutes (lint, elaboration and tests 16, coverage under 1,
+planted faults beside the proofs 23) and closed with 624 passed and 0 failed.
 Later commits change documents only.
 
-| Check                                             | Result on `e2f730d`                           |
+| Check                                             | Result on `890b320`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
 | `make test`, engine and L1 unit and top-level runs | 526 passed, 0 failed                         |
-| `make coverage`, engine                           | lines 100.0 % (350 of 350), branches 99.7 % (345 of 346), 23 of 23 cover points |
+| `make coverage`, engine                           | lines 100.0 % (352 of 352), branches 99.7 % (345 of 346), 23 of 23 cover points |
 | `make coverage`, L1                               | lines 98.8 % (248 of 251), branches 98.8 % (334 of 338), 94 of 94 cover points |
 | `make formal`, 9 engine and 19 L1 proofs          | 28 passed, 0 failed, none bounded             |
 | `make mutants-check`, 29 engine and 29 L1 rows    | 58 killed                                     |
@@ -476,29 +496,36 @@ memory-interface testbenches at the layout sizes.
 ## Known issues
 
 - `make pnr` fails, because every unit of both variants and of the L1 must
-  pass it. On the layouts of the tables above, 23 of 25 engine units
-  and 5 of 7 L1 units pass.
-  - The dual bank arbiter misses setup by 80.6 ps at WC in the 40 % of the
-    cycle that its port-to-port paths keep. It has no layout setting left to
-    try that keeps the port budget, because its paths hold no flop.
-  - The L1 lookup misses hold by 8.9 ps at BC at the write-data pins of a
-    waiter-record tile, after meeting it at global routing. The hold margin
-    that the dual register file is repaired with would be the next step, and
-    has not been run. On its earlier 195 um die, with pins on one layer, three
-    runs of its detailed routing were stopped for memory, the last at 19.4 GB.
-  - The L1 data array has no finished layout. On its first two attempts its
-    macros stood in rows against the core edge, and the 2,856 hold buffers on
-    its write-data inputs, placed at the pins on that edge, left global routing
-    with 300 overflowed edges. With its macros in a fixed array (`ab76335`) it
-    passes global routing with +341.7 ps of setup and +59.7 ps of hold, and its
-    detailed routing was stopped for memory beside another layout.
-  - The dual collector's units module has no finished layout. On its 180 um
-    die with pins on two layers (`b1f5321`) it passes global routing with
-    +502.1 ps of setup at WC and +23.2 ps of hold at BC. Its detailed routing,
-    stopped once for memory beside the lookup's, was run again and ended its
-    third pass with 1,710 violations after 92 minutes, where it was stopped. On its earlier 330 um die it failed clock tree synthesis
-    (worst hold -28 ps at the repair's buffer limit), and with the 120 um core
-    in that die the repair after global routing did not finish in four hours.
+  pass it. On the layouts of the tables above, 27 of 28 engine units and
+  5 of 7 L1 units pass.
+  - The L1 lookup misses hold by 2.7 ps at BC (total -8.8 ps) at six
+    write-data pins of a waiter-record tile, which lost more than its 25 ps
+    hold margin between global and detailed routing. It missed by 8.9 ps
+    without the margin. A wider margin has not been run. On its earlier 195 um
+    die, with pins on one layer, three runs of its detailed routing were
+    stopped for memory, the last at 19.4 GB.
+  - The L1 data array has no finished layout here. On its first two attempts
+    its macros stood in rows against the core edge, and the 2,856 hold buffers
+    on its write-data inputs, placed at the pins on that edge, left global
+    routing with 300 overflowed edges. With its macros in a fixed array
+    (`ab76335`) it passes global routing with +341.7 ps of setup and +59.7 ps
+    of hold. Its detailed routing reached 15.6 GB at 80 % of its first pass,
+    and both runs of it were stopped for memory beside another layout.
+  - The dual collector's units module has no finished layout here. On its
+    180 um die with pins on two layers (`b1f5321`) it passes global routing
+    with +502.1 ps of setup at WC and +23.2 ps of hold at BC. Its detailed
+    routing, stopped once for memory beside the lookup's, was run again and
+    ended its third pass with 1,710 violations after 92 minutes, where it was
+    stopped, and it has not been run again. On its earlier 330 um die it failed
+    clock tree synthesis (worst hold -28 ps at the repair's buffer limit), and
+    with the 120 um core in that die the repair after global routing did not
+    finish in four hours.
+- The tops' own logic is in no layout. It renames warp numbers between the
+  schedulers and the shared units and, in the dual variant, picks each
+  release and launch for its scheduler by the low bit of the warp number.
+- A net that is partly routed, with some wire but an open, is not counted as
+  unrouted by `make pnr`, which counts the nets without any wire. Whether the
+  router's violation count includes such an open has not been checked.
 - The macro libraries (`fakeram7_256x32` and, in the L1, `fakeregfile_64x64`)
   are characterized at one typical condition only (0.7 V, 25 C), and `make
   synth` and the final timing of `make pnr` read the same file for both
@@ -597,9 +624,9 @@ memory-interface testbenches at the layout sizes.
   there through the buffer tree that `repair_design` builds before
   placement, and no top is laid out, so its recovery and removal have not
   been timed on a placed tree with wires.
-- `.ci/run` has been timed beside layout flows only. Its last run took 64
-  minutes on 5 of the machine's 8 cores, above the 45 minutes it is kept to,
-  and the run before it 35 minutes on 6 cores.
+- `.ci/run` has been timed beside layout flows only. Its last run took 39
+  minutes on 5 of the machine's 8 cores, and the run before it 64 minutes,
+  above the 45 minutes it is kept to.
 - The gate-level `smoke` run uses the flop models of `dv/gls/cells` in place of
   the library's own, for the reason given above. Only the Icarus reset check
   runs on the library's flop models, because the top-level testbench does not
