@@ -357,10 +357,7 @@ left to do. The run times were taken beside two to four layout flows.
 layout is timed for setup and hold at the slow corner WC and the fast corner
 BC. Cells are counted after synthesis and in the final layout, without
 filler, tap and decap cells. Each row names the commit it was laid out on,
-and the engine RTL of every row is that of this README, apart from the single
-collector's, whose bank arbiter and collector are those of before `83a4343`
-and `486aa00` (the same function, proved equal), and which was not laid out
-again after them. At `67e7a8b` the
+and the engine RTL of every row is that of this README. At `67e7a8b` the
 reference pin was the flop nearest the middle of the clock latency report's
 range, which sits at the early end of each corner's flops, and from
 `986bc2b` on it is taken from the flops' own arrivals, as described above.
@@ -375,7 +372,7 @@ were not run again.
 | Unit                | Commit  | Cells, synthesis / layout | Macros | Area (um2) | Utilization (%) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Unrouted | Run time (min) | Result     |
 |---------------------|---------|---------------------------|--------|------------|-----------------|---------------|---------------|--------------|--------------|-----|----------|----------------|------------|
 | Single, reset_sync  | 890b320 | 5 / 12                    | 0      | 3          | 8               | +1,391.2      | +1,472.9      | +73.6        | +33.8        | 0   | 0        | 14             | pass       |
-| Single, collector   | 18726e4 | 27,968 / 26,569           | 0      | 3,943      | 53              | +118.2        | +541.5        | +41.0        | +12.8        | 0   | 0        | 42             | pass       |
+| Single, collector   | 890b320 | 27,752 / 26,377           | 0      | 3,910      | 53              | +324.9        | +623.6        | +60.5        | +26.2        | 0   | 0        | 97             | pass       |
 | Single, ibuf        | 986bc2b | 8,661 / 9,931             | 0      | 1,309      | 40              | +329.2        | +637.8        | +103.1       | +47.6        | 0   | 0        | 21             | pass       |
 | Single, scoreboard  | 986bc2b | 4,813 / 5,000             | 0      | 654        | 37              | +616.0        | +1,111.7      | +89.9        | +39.4        | 0   | 0        | 10             | pass       |
 | Single, stack       | 986bc2b | 3,784 / 4,254             | 3      | 1,625      | 21              | +508.1        | +703.2        | +70.5        | +9.1         | 0   | 0        | 13             | pass       |
