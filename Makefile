@@ -281,10 +281,20 @@ $(BUILD)/top/%/obj/Vtb_top: $(RTL_SRC) $(CHK_SRC) $(TB_SRC) $(RTL_F) $(CHK_F) $(
 # Synthesis and timing, full size, run outside CI
 # ============================================================================
 
-SYNTH_TOPS   ?= single dual l1
+SYNTH_ALL    := single dual l1
+SYNTH_TOPS   ?= $(SYNTH_ALL)
+SYNTH_NARROW  = $(filter-out $(SYNTH_TOPS),$(SYNTH_ALL))
 
-synth:
-	@for top in $(SYNTH_TOPS); do syn/synth.sh $$top || exit 1; done
+# Each top prints its report when it ends, so make -j runs them side by side
+.PHONY: $(addprefix synth-,$(SYNTH_ALL))
+synth: $(addprefix synth-,$(SYNTH_TOPS))
+	@if [ -n "$(strip $(SYNTH_NARROW))" ]; then \
+	  echo "synth: not a full run, $(strip $(SYNTH_NARROW)) left out, FAIL"; exit 1; \
+	fi
+
+$(addprefix synth-,$(SYNTH_ALL)): synth-%:
+	@mkdir -p $(BUILD)/syn
+	@syn/synth.sh $* > $(BUILD)/syn/$*.log 2>&1; status=$$?; cat $(BUILD)/syn/$*.log; exit $$status
 
 # ============================================================================
 # Layout and gate-level runs at reduced size, run outside CI
@@ -381,20 +391,33 @@ GLS_CORES    ?= 2
 GLS_L1_LANES ?= 2
 GLS_L1_TEST  ?= ops_each
 
-gls:
-	@if [[ -z "$(strip $(GLS_BLOCKS))" || -n "$(filter-out engine l1,$(GLS_BLOCKS))" ]]; then \
-	  echo "gls: GLS_BLOCKS takes engine and l1, got '$(GLS_BLOCKS)'" >&2; exit 2; \
+# Only the whole run at the recorded sizes stands for make gls. A narrower
+# run still prints its steps, and fails.
+GLS_SETTINGS  = $(strip $(GLS_BLOCKS)/$(GLS_VARIANTS)/$(GLS_WARPS)/$(GLS_LANES)/$(GLS_L1_LANES)/$(GLS_L1_TEST))
+GLS_DEFAULT  := engine l1/single/4/2/2/ops_each
+
+# Each block prints its steps when it ends, so make -j runs them side by side
+.PHONY: gls-engine gls-l1
+gls: $(addprefix gls-,$(GLS_BLOCKS))
+	@if [[ "$(GLS_SETTINGS)" != "$(GLS_DEFAULT)" ]]; then \
+	  echo "gls: not the full run ($(GLS_SETTINGS), full run $(GLS_DEFAULT)), FAIL"; exit 1; \
 	fi
+
+gls-engine:
+	@mkdir -p $(BUILD)/gls
 	@status=0; \
-	for variant in $(if $(filter engine,$(GLS_BLOCKS)),$(GLS_VARIANTS)); do \
+	for variant in $(GLS_VARIANTS); do \
 	  YWS_NUM_WARPS=$(GLS_WARPS) YWS_NUM_LANES=$(GLS_LANES) NUM_CORES=$(GLS_CORES) \
-	    dv/gls/run.sh $$variant || { status=1; break; }; \
+	    dv/gls/run.sh $$variant > $(BUILD)/gls/$$variant.log 2>&1 || status=1; \
+	  cat $(BUILD)/gls/$$variant.log; \
+	  [ $$status -eq 0 ] || break; \
 	done; \
-	if [[ -n "$(filter l1,$(GLS_BLOCKS))" ]]; then \
-	  YWS_NUM_LANES=$(GLS_L1_LANES) NUM_CORES=$(GLS_CORES) GLS_L1_TEST=$(GLS_L1_TEST) \
-	    dv/gls/run_l1.sh || status=1; \
-	fi; \
 	exit $$status
+
+gls-l1:
+	@mkdir -p $(BUILD)/gls
+	@YWS_NUM_LANES=$(GLS_L1_LANES) NUM_CORES=$(GLS_CORES) GLS_L1_TEST=$(GLS_L1_TEST) \
+	  dv/gls/run_l1.sh > $(BUILD)/gls/l1.log 2>&1; status=$$?; cat $(BUILD)/gls/l1.log; exit $$status
 
 # ============================================================================
 # Mutation tests

@@ -29,18 +29,32 @@ for tool in make yosys sta; do
 done
 [[ -f $flow_home/Makefile ]] || fail "no flow in $flow_home"
 
+# The size and unit settings of a layout run are cleared, so the top is
+# always built at full size
 flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-      FLOW_VARIANT="$variant" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}")
+      FLOW_VARIANT="$variant" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}"
+      YWS_NUM_WARPS= YWS_NUM_LANES= YWS_UNIT=)
 
 # ============================================================================
 # Synthesis
 # ============================================================================
 
+# The flow rebuilds only on a changed source file, not on a changed
+# configuration, so every run starts afresh
+commit=$(git -C "$root" rev-parse --short HEAD 2> /dev/null) || commit=unknown
+if [[ $commit != unknown && -n $(git -C "$root" status --porcelain 2> /dev/null) ]]; then
+  commit="$commit with local changes"
+fi
+echo "== yws_$variant synthesis from commit $commit"
+
+rm -rf "$work"
 mkdir -p "$work"
+start=$SECONDS
 if ! "${flow[@]}" synth > "$work/flow.log" 2>&1; then
   tail -40 "$work/flow.log"
   fail "flow synthesis failed, see $work/flow.log"
 fi
+synth_minutes=$(( (SECONDS - start + 30) / 60 ))
 
 results=$work/results/asap7/yws/$variant
 reports=$work/reports/asap7/yws/$variant
@@ -64,18 +78,28 @@ macros=$(awk '$NF == "fakeram7_256x32" {value = $1} END {print value + 0}' "$sta
 regfiles=$(awk '$NF == "fakeregfile_64x64" {value = $1} END {print value + 0}' "$stat")
 [[ -n $area && -n $cells ]] || fail "no area or cell count in $stat"
 
-echo "== yws_$variant synthesis"
 printf '%-24s %s\n' "cells" "$cells" "area (um2)" "$area" "fakeram7_256x32 macros" "$macros" \
   "fakeregfile_64x64 tiles" "$regfiles"
-grep -h "Elapsed time" "$logs"/1_*.log | sed 's/^/run: /'
+echo "run: synthesis $synth_minutes min"
 
-# Latches and loops only warn in the flow, so they are listed here
+# The register file and the stack, and the L1's data array, are built on
+# macros, so a top without them was not mapped as intended
+problems=()
+((macros > 0)) || problems+=("no fakeram7_256x32 macro")
+if [[ $variant == l1 ]] && ((regfiles == 0)); then
+  problems+=("no fakeregfile_64x64 tile")
+fi
+
+# Latches and loops only warn in the flow, so they are judged here
 echo "== latch and loop warnings"
-grep -hiE "latch inferred|found logic loop|combinational loop" \
+warnings=$(grep -hiE "latch inferred|found logic loop|combinational loop" \
   "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log" "$reports/synth_check.txt" \
-  | sort | uniq -c | head -20 || echo "none"
+  | sort | uniq -c | head -20)
+echo "${warnings:-none}"
+[[ -z $warnings ]] || problems+=("latch or loop warnings in synthesis")
 latch_cells=$(awk '$NF ~ /^D[HL]Lx[0-9]_ASAP7/ {count += $1} END {print count + 0}' "$stat")
 echo "latch cells: $latch_cells"
+((latch_cells == 0)) || problems+=("$latch_cells latch cells")
 
 # ============================================================================
 # Timing procedures
@@ -237,7 +261,11 @@ for section in "time 1ps" "== check_setup" "== mapped setup WC" "== mapped hold 
   grep -qF "$section" "$sta_log" || fail "no '$section' in $sta_log"
 done
 
-awk '/^== / {show = ($0 == "== check_setup")} show && !/^(Warning 1111|figure )/' "$sta_log"
+# As mapped, the synchronizer's exception leaves its own paths and the
+# outputs it drives unconstrained, so check_setup is judged after the repair
+echo "== check_setup as mapped, not judged"
+awk '/^== / {show = ($0 == "== check_setup"); next} show && NF && !/^(Warning 1111|figure )/' \
+  "$sta_log"
 echo "worst paths as mapped in $sta_log, five worst setup paths at WC in $paths"
 
 # ============================================================================
@@ -291,6 +319,10 @@ if { [llength [find_timing_paths -from \$sync_cells -path_delay max]] == 0 } {
 puts "exception on [llength \$sync_cells] synchronizer cells removed"
 yws_reset_arcs
 
+puts "== check_setup repaired"
+check_setup -verbose -no_clock -unconstrained_endpoints -loops
+puts "== check_setup repaired end"
+
 yws_figures repaired
 yws_reset_figures repaired \$sync_cells $reset_paths
 yws_worst_paths repaired
@@ -319,6 +351,7 @@ if grep -E "^\[ERROR|^Error" "$repair_log"; then
   fail "errors in $repair_log"
 fi
 for section in "time 1ps" "== design repaired" "synchronizer cells removed" "reset arcs: " \
+               "== check_setup repaired" "== check_setup repaired end" \
                "== repaired setup WC" "== repaired worst setup path WC" "== hold repaired" \
                "== hold-repaired hold BC" "== end"; do
   grep -qF "$section" "$repair_log" || fail "no '$section' in $repair_log"
@@ -326,6 +359,13 @@ done
 [[ -s $reset_paths ]] || fail "missing $reset_paths"
 
 grep -E "^(exception on|recovery and removal checks|reset arcs: )" "$repair_log"
+
+# Unconstrained endpoints, unclocked registers and loops are findings
+setup_findings=$(awk '/^== check_setup repaired end/ {show = 0; next} show && NF
+                      /^== check_setup repaired$/ {show = 1}' "$repair_log")
+echo "== check_setup after the repair"
+echo "${setup_findings:-none}"
+[[ -z $setup_findings ]] || problems+=("check_setup findings after the repair")
 grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
 sed -n '/^== hold-repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)"
 echo "worst paths after each repair in $repair_log, synchronized-reset paths in $reset_paths"
@@ -369,7 +409,6 @@ printf 'run: sta %d min, openroad %d min\n' "$sta_minutes" "$repair_minutes"
 # Only the final netlist is judged. The mapped figures are reported alone,
 # because the flow's buffering repairs the electrical failures behind them.
 number='^-?[0-9]+\.[0-9]+$'
-problems=()
 
 unparsed=$(awk '
   !($2 ~ /^(mapped|repaired|hold-repaired)$/ && $3 ~ /^(WC|BC)$/ &&
@@ -411,7 +450,9 @@ for step in mapped repaired hold-repaired; do
       fi
       if [[ $check == setup || $check == hold ]]; then
         total=$(figure_value "$step" "$corner" "$check" 6)
-        if ! [[ $total =~ $number || $total == none ]]; then
+        # A total is judged wherever its worst slack is
+        if [[ $worst =~ $number && ! $total =~ $number ]] \
+           || ! [[ $total =~ $number || $total == none ]]; then
           problems+=("$step $corner $check TNS $total")
         elif [[ $step == hold-repaired && $total == -* ]]; then
           problems+=("$step $corner $check TNS $total ps")
@@ -426,4 +467,5 @@ if (( ${#problems[@]} > 0 )); then
   echo "FAIL yws_$variant: ${listed%, }"
   exit 1
 fi
-echo "PASS yws_$variant: no negative setup, hold, recovery or removal slack at WC or BC after the hold repair"
+echo "PASS yws_$variant: macros mapped, no latch, loop or check_setup finding, and no negative" \
+  "setup, hold, recovery or removal slack at WC or BC after the hold repair"

@@ -58,10 +58,11 @@ flow=(make -f "$flow_home/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
 rm -rf "$work"
 mkdir -p "$flow_work"
 commit=$(git -C "$root" rev-parse --short HEAD 2> /dev/null) || commit=unknown
-if [[ $commit != unknown ]] && ! git -C "$root" diff --quiet HEAD -- rtl syn; then
-  commit="$commit with local changes to rtl or syn"
+if [[ $commit != unknown && -n $(git -C "$root" status --porcelain 2> /dev/null) ]]; then
+  commit="$commit with local changes"
 fi
 echo "gls $variant: synthesizing $warps warps, $lanes lanes from commit $commit"
+start=$SECONDS
 "${flow[@]}" synth > "$work/synth.log" 2>&1 \
   || { tail -30 "$work/synth.log"; fail "synthesis failed, see $work/synth.log"; }
 
@@ -69,9 +70,19 @@ echo "gls $variant: synthesizing $warps warps, $lanes lanes from commit $commit"
 grep -q "^module yws_$variant(" "$netlist" || fail "no module yws_$variant in $netlist"
 cell_count=$(grep -cE '^\s+[A-Za-z0-9]+_ASAP7_75t_R ' "$netlist" || true)
 macro_count=$(grep -cE '^\s+fakeram7_256x32 ' "$netlist" || true)
+stat=$flow_work/reports/asap7/yws/$variant/synth_stat.txt
+stat_count=$(awk -v top="yws_$variant" '$NF == top && $1 ~ /^[0-9]+$/ {value = $1} END {print value}' \
+  "$stat" 2> /dev/null)
+[[ -n $stat_count ]] || fail "no cell count in $stat"
+
+# Every instance line of the netlist must be counted
+((cell_count + macro_count == stat_count)) \
+  || fail "netlist counts $((cell_count + macro_count)) instances, statistics $stat_count"
+((macro_count > 0)) || fail "no fakeram7_256x32 macro in $netlist"
 echo "gls $variant: netlist $netlist"
 echo "gls $variant: $cell_count cells, $macro_count fakeram7_256x32 macros," \
   "sha1 $(sha1sum "$netlist" | cut -c1-12)"
+echo "gls $variant: synthesis $(( (SECONDS - start + 30) / 60 )) min"
 
 # In Verilator the sequential cells of the netlist run on the models in
 # dv/gls/cells instead of the library's, so each one needs a model there
@@ -96,8 +107,9 @@ iverilog -g2012 -o "$work/reset.vvp" -s tb_gls_reset \
   "$root/rtl/yws_pkg.sv" "$root/dv/tb/fakeram7_256x32.sv" "${comb_models[@]}" "${seq_models[@]}" \
   "$netlist" "$root/dv/gls/tb_gls_reset.sv" \
   > "$work/reset_build.log" 2>&1 || { tail -20 "$work/reset_build.log"; fail "Icarus build failed"; }
-vvp -n "$work/reset.vvp" > "$work/reset.log" 2>&1 || true
-result=$("$root/dv/tools/regress" verdict "$work/reset.log" "gls_reset_$variant")
+status=0
+timeout 1800 vvp -n "$work/reset.vvp" > "$work/reset.log" 2>&1 || status=$?
+result=$("$root/dv/tools/regress" verdict "$work/reset.log" "gls_reset_$variant" "$status")
 echo "$result"
 [[ $result == PASS* ]] || { tail -20 "$work/reset.log"; fail "reset check failed, see $work/reset.log"; }
 
@@ -114,8 +126,9 @@ run_smoke() {
   mkdir -p "$dir"
   verilator "${verilator_flags[@]}" -Mdir "$dir/obj" "$@" > "$dir/build.log" 2>&1 \
     || { tail -30 "$dir/build.log"; fail "$name build failed, see $dir/build.log"; }
-  timeout 1800 "$dir/obj/Vtb_top" "${smoke_args[@]}" > "$dir/smoke.log" 2>&1 || true
-  result=$("$root/dv/tools/regress" verdict "$dir/smoke.log" "$name")
+  local status=0
+  timeout 1800 "$dir/obj/Vtb_top" "${smoke_args[@]}" > "$dir/smoke.log" 2>&1 || status=$?
+  result=$("$root/dv/tools/regress" verdict "$dir/smoke.log" "$name" "$status")
   echo "$result"
   [[ $result == PASS* ]] || { tail -20 "$dir/smoke.log"; fail "$name failed, see $dir/smoke.log"; }
 }
@@ -134,9 +147,10 @@ verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign un
   -Wno-lint -Wno-style --top-module tb_gls_cells -Mdir "$cells_dir/obj" \
   "$root/dv/gls/tb_gls_cells.sv" "$root"/dv/gls/cells/*.sv > "$cells_dir/build.log" 2>&1 \
   || { tail -30 "$cells_dir/build.log"; fail "flop model check build failed"; }
-"$cells_dir/obj/Vtb_gls_cells" +verilator+seed+1 +verilator+rand+reset+2 \
-  > "$cells_dir/cells.log" 2>&1 || true
-result=$("$root/dv/tools/regress" verdict "$cells_dir/cells.log" "gls_cells")
+status=0
+timeout 600 "$cells_dir/obj/Vtb_gls_cells" +verilator+seed+1 +verilator+rand+reset+2 \
+  > "$cells_dir/cells.log" 2>&1 || status=$?
+result=$("$root/dv/tools/regress" verdict "$cells_dir/cells.log" "gls_cells" "$status")
 echo "$result"
 [[ $result == PASS* ]] || { tail -20 "$cells_dir/cells.log"; fail "flop model check failed"; }
 
@@ -144,8 +158,14 @@ echo "$result"
 # Smoke test, netlist, Verilator
 # ============================================================================
 
-# Checkers bind to RTL modules, so they are not part of the netlist build
+# Checkers bind to RTL modules, so they are not part of the netlist build.
+# Width and missing-pin warnings stay on, because the shell's typed ports
+# meet the netlist's flat ports and a mismatch would only be padded.
 run_smoke "gls_smoke_$variant" -DYWS_GLS_TOP="yws_$variant" \
-  -Wno-SPECIFYIGN -Wno-MODDUP -Wno-lint -Wno-style \
+  -Wno-SPECIFYIGN -Wno-MODDUP -Wno-lint -Wno-style -Wwarn-WIDTH -Wwarn-PINMISSING \
   "$root/rtl/yws_pkg.sv" "$root/dv/tb/fakeram7_256x32.sv" "${comb_models[@]}" "${seq_used[@]}" \
   "$netlist" "$root/dv/gls/yws_top_netlist.sv" -f "$root/dv/tb/tb.f"
+if grep -E '^%Warning-(WIDTH|PINMISSING)[A-Z]*: .*yws_top_netlist\.sv' \
+     "$work/gls_smoke_$variant/build.log"; then
+  fail "port width or missing pin between the shell and the netlist"
+fi

@@ -76,9 +76,10 @@ size_defines=(-DYWS_NUM_LANES="$lanes")
 rm -rf "$work"
 mkdir -p "$flow_work"
 commit=$(git -C "$root" rev-parse --short HEAD 2> /dev/null) || commit=unknown
-if [[ $commit != unknown ]] && ! git -C "$root" diff --quiet HEAD -- rtl syn; then
-  commit="$commit with local changes to rtl or syn"
+if [[ $commit != unknown && -n $(git -C "$root" status --porcelain 2> /dev/null) ]]; then
+  commit="$commit with local changes"
 fi
+say "commit $commit"
 
 netlist_ok=0
 start=$SECONDS
@@ -183,14 +184,16 @@ run_test() {
   local name=$1 dir=$work/$1 start=$SECONDS
   shift
   mkdir -p "$dir"
-  if verilator "${verilator_flags[@]}" -Mdir "$dir/obj" "$@" > "$dir/build.log" 2>&1; then
+  if ! verilator "${verilator_flags[@]}" -Mdir "$dir/obj" "$@" > "$dir/build.log" 2>&1; then
+    tail -30 "$dir/build.log"
+    report "FAIL $name build, see $dir/build.log" "$start"
+  elif grep -E '^%Warning-(WIDTH|PINMISSING)[A-Z]*: .*tb_l1\.sv' "$dir/build.log"; then
+    report "FAIL $name, port width or missing pin at the L1's ports" "$start"
+  else
     timeout "$sim_limit" "$dir/obj/Vtb_l1" "${test_args[@]}" > "$dir/$test.log" 2>&1
     result=$(verdict "$dir/$test.log" "$name" $?)
     [[ $result == PASS* ]] || tail -20 "$dir/$test.log"
     report "$result" "$start"
-  else
-    tail -30 "$dir/build.log"
-    report "FAIL $name build, see $dir/build.log" "$start"
   fi
 }
 
@@ -245,7 +248,10 @@ elif [[ -n $seq_missing ]]; then
 elif ((!cells_ok)); then
   not_run "gls_${test}_l1" "the flop models failed their check"
 else
+  # Width and missing-pin warnings stay on, because the testbench's typed
+  # ports meet the netlist's flat ports and a mismatch would only be padded
   run_test "gls_${test}_l1" -Wno-SPECIFYIGN -Wno-MODDUP -Wno-lint -Wno-style \
+    -Wwarn-WIDTH -Wwarn-PINMISSING \
     "$root/rtl/l1/yws_l1_pkg.sv" "${macro_models[@]}" "${comb_models[@]}" "${seq_used[@]}" \
     "$netlist" -f "$root/dv/l1/tb/tb.f"
 fi
