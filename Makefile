@@ -393,7 +393,7 @@ GLS_L1_TEST  ?= ops_each
 
 # Only the whole run at the recorded sizes stands for make gls. A narrower
 # run still prints its steps, and fails.
-GLS_SETTINGS  = $(strip $(GLS_BLOCKS)/$(GLS_VARIANTS)/$(GLS_WARPS)/$(GLS_LANES)/$(GLS_L1_LANES)/$(GLS_L1_TEST))
+GLS_SETTINGS  = $(strip $(sort $(GLS_BLOCKS))/$(GLS_VARIANTS)/$(GLS_WARPS)/$(GLS_LANES)/$(GLS_L1_LANES)/$(GLS_L1_TEST))
 GLS_DEFAULT  := engine l1/single/4/2/2/ops_each
 
 # Each block prints its steps when it ends, so make -j runs them side by side

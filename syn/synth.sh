@@ -94,7 +94,7 @@ fi
 echo "== latch and loop warnings"
 warnings=$(grep -hiE "latch inferred|found logic loop|combinational loop" \
   "$logs/1_1_yosys_canonicalize.log" "$logs/1_2_yosys.log" "$reports/synth_check.txt" \
-  | sort | uniq -c | head -20)
+  | sort | uniq -c | head -20 || true)
 echo "${warnings:-none}"
 [[ -z $warnings ]] || problems+=("latch or loop warnings in synthesis")
 latch_cells=$(awk '$NF ~ /^D[HL]Lx[0-9]_ASAP7/ {count += $1} END {print count + 0}' "$stat")
@@ -367,7 +367,7 @@ echo "== check_setup after the repair"
 echo "${setup_findings:-none}"
 [[ -z $setup_findings ]] || problems+=("check_setup findings after the repair")
 grep -E "RSZ-00(27|28|34|36|38|39)" "$repair_log" || true
-sed -n '/^== hold-repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)"
+sed -n '/^== hold-repaired setup WC/,/^== end/p' "$repair_log" | grep -vE "^(figure |== end)" || true
 echo "worst paths after each repair in $repair_log, synchronized-reset paths in $reset_paths"
 
 # ============================================================================

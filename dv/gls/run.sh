@@ -72,7 +72,7 @@ cell_count=$(grep -cE '^\s+[A-Za-z0-9]+_ASAP7_75t_R ' "$netlist" || true)
 macro_count=$(grep -cE '^\s+fakeram7_256x32 ' "$netlist" || true)
 stat=$flow_work/reports/asap7/yws/$variant/synth_stat.txt
 stat_count=$(awk -v top="yws_$variant" '$NF == top && $1 ~ /^[0-9]+$/ {value = $1} END {print value}' \
-  "$stat" 2> /dev/null)
+  "$stat" 2> /dev/null || true)
 [[ -n $stat_count ]] || fail "no cell count in $stat"
 
 # Every instance line of the netlist must be counted
@@ -126,6 +126,10 @@ run_smoke() {
   mkdir -p "$dir"
   verilator "${verilator_flags[@]}" -Mdir "$dir/obj" "$@" > "$dir/build.log" 2>&1 \
     || { tail -30 "$dir/build.log"; fail "$name build failed, see $dir/build.log"; }
+  if [[ $name == gls_* ]] \
+     && grep -E '^%Warning-(WIDTH|PINMISSING)[A-Z]*: .*yws_top_netlist\.sv' "$dir/build.log"; then
+    fail "$name: port width or missing pin between the shell and the netlist"
+  fi
   local status=0
   timeout 1800 "$dir/obj/Vtb_top" "${smoke_args[@]}" > "$dir/smoke.log" 2>&1 || status=$?
   result=$("$root/dv/tools/regress" verdict "$dir/smoke.log" "$name" "$status")
@@ -165,7 +169,3 @@ run_smoke "gls_smoke_$variant" -DYWS_GLS_TOP="yws_$variant" \
   -Wno-SPECIFYIGN -Wno-MODDUP -Wno-lint -Wno-style -Wwarn-WIDTH -Wwarn-PINMISSING \
   "$root/rtl/yws_pkg.sv" "$root/dv/tb/fakeram7_256x32.sv" "${comb_models[@]}" "${seq_used[@]}" \
   "$netlist" "$root/dv/gls/yws_top_netlist.sv" -f "$root/dv/tb/tb.f"
-if grep -E '^%Warning-(WIDTH|PINMISSING)[A-Z]*: .*yws_top_netlist\.sv' \
-     "$work/gls_smoke_$variant/build.log"; then
-  fail "port width or missing pin between the shell and the netlist"
-fi

@@ -219,7 +219,7 @@ else
   if verilator --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
        -Wno-lint -Wno-style --top-module tb_gls_cells -Mdir "$work/cells/obj" \
        "$root/dv/gls/tb_gls_cells.sv" "$root"/dv/gls/cells/*.sv > "$work/cells/build.log" 2>&1; then
-    "$work/cells/obj/Vtb_gls_cells" +verilator+seed+1 +verilator+rand+reset+2 \
+    timeout 600 "$work/cells/obj/Vtb_gls_cells" +verilator+seed+1 +verilator+rand+reset+2 \
       > "$work/cells/cells.log" 2>&1
     result=$(verdict "$work/cells/cells.log" gls_l1_cells $?)
     [[ $result == PASS* ]] || tail -20 "$work/cells/cells.log"
