@@ -210,7 +210,7 @@ m10   SFU 1 to 200 with 31 credits, one-cycle ALU with 31 credits, no credit gap
 m11   Writeback stalled 200 cycles in every 210, 31 credits on every pipe, no credit gaps
 ===== ===================================================================================================
 
-The last soak ran 2,996 runs on the RTL of commit ``d1a9d46``, listed below
+A soak ran 2,996 runs on the RTL of commit ``d1a9d46``, listed below
 by test. The random tests ran in every mode, ``smoke``, ``csr``,
 ``reset_alone`` and ``reset_first_cycle`` in modes m0 to m6, ``reset_mid``
 in modes m0 to m6 and m9 to m11, and every other test in mode m0. The
@@ -253,6 +253,14 @@ mode plusargs were written again from the table above. Every run passed, 767
 in the single variant and 770 in the dual variant. The ``perf`` runs among
 them measured 0.860 to 0.864 instructions per cycle in the single variant and
 1.686 to 1.695 in the dual variant.
+
+The last soak ran 2,240 runs on the RTL of commit ``d44e1a7``, that of this
+document, one at a time in mode m0 without coverage. In the single variant
+every test of the list but ``perf`` ran on seeds 7000 to 7039 (1,760 runs).
+In the dual variant ``straight`` (also with ``+LDST_MODE=2``),
+``structured``, ``smoke``, ``csr``, the five reset tests, ``unit_reuse`` and
+``dual_contested_unit`` ran on seeds 8000 to 8039 (480 runs). Every run
+passed.
 
 5. Protocol Models
 ==================
@@ -569,9 +577,11 @@ at most 2, which ``abc pdr`` proves in both tasks when the limit is removed.
 7.3 Results
 -----------
 
-The proofs, their sizes and the results of the last run are listed below.
-Times are wall-clock seconds on a shared machine, measured with one proof at a
-time.
+The proofs, their sizes and their results are listed below. Times are
+wall-clock seconds on a shared machine, measured with one proof at a time.
+The collector rows were measured on the collector of this document, beside
+two synthesis runs. The other rows were measured before the collector's
+status module was split out.
 
 ====================== ================================================== ======= ===== ====== =======
 Proof                  Size                                               Engine  Depth Result Time, s
@@ -583,13 +593,13 @@ Proof                  Size                                               Engine
 ``scoreboard_issue``   2 warps, 4 lanes, 2 release ports                  smtbmc  3     PASS   4
 ``writeback``          2 warps, 4 lanes, 2 banks, 3 FIFOs                 abc pdr none  PASS   41
 ``warp_ctrl``          2 warps, 2 CTAs                                    abc pdr none  PASS   29
-``collector_single``   2 warps, 4 lanes, 2 banks, 2 units, 1 scheduler    abc pdr none  PASS   30
-``collector_dual``     2 warps, 4 lanes, 2 banks, 2 units, 2 schedulers   abc pdr none  PASS   29
+``collector_single``   2 warps, 4 lanes, 2 banks, 2 units, 1 scheduler    abc pdr none  PASS   46
+``collector_dual``     2 warps, 4 lanes, 2 banks, 2 units, 2 schedulers   abc pdr none  PASS   42
 ====================== ================================================== ======= ===== ====== =======
 
 The scoreboard issue proof runs ``smtbmc`` with bitwuzla in prove mode, so its
 depth is that of the induction. The whole run took 279 s of wall-clock time
-with one proof at a time (``make formal FORMAL_JOBS=1``). CI runs two at a
+with one proof at a time (``make formal FORMAL_JOBS=1``), before the split. CI runs two at a
 time.
 
 Every proof holds for every reachable state. The collector proof used to run

@@ -186,10 +186,14 @@ test builds' cache.
 Five targets run outside CI. `make model` runs the Murphi protocol models of
 both blocks with Rumur (Debian package `rumur`). `make mutants` reruns every
 planted fault and records the results in the two tables. `make synth`
-synthesizes both variants and the L1 at full size (`SYNTH_TOPS` selects them)
-with the OpenROAD flow on ASAP7 at 2,200 ps and times them at the slow and fast
-corners, as mapped, after the flow's port buffering and `repair_design`, and
-after its hold repair, still unplaced.
+synthesizes both variants and the L1 at full size with the OpenROAD flow on
+ASAP7 at 2,200 ps and times them at the slow and fast corners, as mapped,
+after the flow's port buffering and `repair_design`, and after its hold
+repair, still unplaced. Each top starts afresh and prints the commit it was
+built from. A top fails on a latch, a latch or loop warning, a missing macro,
+a `check_setup` finding once the synchronizer's exception is removed, or a
+negative or unparsed slack after the hold repair. `make -j3 synth` runs the
+three tops side by side, and a run that leaves one out (`SYNTH_TOPS`) fails.
 
 `make pnr` lays out the block unit by unit at a reduced size of 4 warps and 2
 lanes, from the same `syn/config.mk` and `syn/constraints.sdc`. The whole
@@ -248,10 +252,12 @@ netlist in Verilator. In the Verilator run the netlist's two flop cells use the
 models in `dv/gls/cells` instead of the library's table-based models, because
 Verilator 5.052 updates those tables at the clock edge in a way that lets the
 next flop of a chain take the new value, so a stage is lost.
-`dv/gls/tb_gls_cells.sv` checks both sets of models on flop chains first. On
-commit `cbf29ec`, whose engine RTL is that of this README, the netlist had
-68,246 cells and 19 macros, and all four steps passed in 33 minutes beside two
-layout flows and other builds.
+`dv/gls/tb_gls_cells.sv` checks both sets of models on flop chains first.
+The netlist's instances are counted against the synthesis statistics, every
+simulation has a time limit and its exit status is judged, and a port width
+or missing pin between the testbench and the netlist fails the netlist build.
+On commit `7b0d122` the netlist had 67,752 cells and 19 macros, and all four
+steps passed.
 
 For the L1, `make gls` synthesizes `yws_l1` at 2 lanes in the same way. The
 L1 is reduced by its lane count alone, and its line-wide request queue, tag
@@ -263,10 +269,11 @@ known and low in reset, to return its four credits and to answer an
 identification read. The top-level test `ops_each` is then run on the RTL of
 that size and on the netlist in Verilator, with the checkers left out of the
 netlist build. `smoke` is not used, because it reads shared words that only 32
-lanes write. On commit `325f5de`, whose L1 RTL is that of this README apart
-from the size macros, all five L1 steps passed in 49 minutes, 35 of them
-in Verilator's build of the netlist. `GLS_BLOCKS` selects the engine, the L1
-or both.
+lanes write. On commit `7b0d122` all five L1 steps passed, 28 of their 31
+minutes in the synthesis and the netlist's test. `make -j2 gls` runs the
+engine and the L1 side by side, which took 32 minutes beside two synthesis
+runs. A run that leaves a block out (`GLS_BLOCKS`) or changes a size or the
+test fails.
 
 ## Measured results
 
@@ -282,7 +289,7 @@ was measured on. The sections that follow give the detail.
 | Unit layouts                            | `make pnr`            | per row of the layout tables | 27 of 28 engine units and 5 of 7 L1 units pass at WC and BC |
 | Line, branch and cover-point coverage   | `make coverage`       | `890b320`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
 | Proofs                                  | `make formal`         | `890b320`                   | 28 of 28, none bounded                                      |
-| Gate-level runs                         | `make gls`            | `cbf29ec`, `325f5de`        | engine 4 of 4 steps, L1 5 of 5 steps                        |
+| Gate-level runs                         | `make gls`            | `7b0d122`                   | engine 4 of 4 steps, L1 5 of 5 steps                        |
 | Planted faults                          | `make mutants-check`  | `890b320`                   | 58 of 58 recorded kills                                     |
 
 The figures below were measured by `make test`, in the top-level test `perf`
