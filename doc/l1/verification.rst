@@ -440,14 +440,14 @@ Point                            Written in              Hit when
 -----------
 
 The figures below were measured by ``make coverage`` inside ``.ci/run`` on
-commit ``e60909b``, over 7 unit runs and 107 top-level runs, all passing.
+commit ``7d30b34``, over 10 unit runs and 107 top-level runs, all passing.
 Files that hold only declarations carry no point and are left out.
 
 ========================= ========= ===== ========= =====
 File                          Lines     %  Branches     %
 ========================= ========= ===== ========= =====
 ``yws_reset_sync.sv``         1 / 1 100.0     2 / 2 100.0
-``yws_ram_1rw.sv``            1 / 1 100.0     4 / 4 100.0
+``yws_ram_1rw.sv``            5 / 5 100.0     8 / 8 100.0
 ``yws_fifo.sv``               7 / 7 100.0   10 / 10 100.0
 ``yws_ram_1r1w.sv``           6 / 6 100.0     8 / 8 100.0
 ``yws_l1_store_route.sv``     3 / 3 100.0     3 / 4  75.0
@@ -460,7 +460,7 @@ File                          Lines     %  Branches     %
 ``yws_l1_mem.sv``             9 / 9 100.0   18 / 18 100.0
 ``yws_l1_resp.sv``          31 / 31 100.0   44 / 44 100.0
 ``yws_l1_csr.sv``           25 / 28  89.3   15 / 16  93.8
-Total                     244 / 247  98.8 330 / 334  98.8
+Total                     248 / 251  98.8 334 / 338  98.8
 ========================= ========= ===== ========= =====
 
 Both targets are met and all 94 cover points are hit. The points that were

@@ -282,20 +282,20 @@ was measured on. The sections that follow give the detail.
 
 | Figure                                  | Make target           | Commit                      | Result                                                      |
 |-----------------------------------------|-----------------------|-----------------------------|-------------------------------------------------------------|
-| Engine issue rate and latency           | `make test` (`perf`)  | `e60909b`                   | single 0.862, dual 1.696 per cycle; latency 4.028 and 4.212 |
-| L1 performance tests                    | `make test` (`perf_*`) | `e60909b`                  | all five targets met                                        |
-| Engine full-size synthesis              | `make synth`          | `704ca75`, `90086fc`        | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
-| L1 full-size synthesis                  | `make synth`          | `704ca75`, `90086fc`        | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
+| Engine issue rate and latency           | `make test` (`perf`)  | `7d30b34`                   | single 0.862, dual 1.696 per cycle; latency 4.028 and 4.212 |
+| L1 performance tests                    | `make test` (`perf_*`) | `7d30b34`                  | all five targets met                                        |
+| Engine full-size synthesis              | `make synth`          | `7b0d122`                   | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
+| L1 full-size synthesis                  | `make synth`          | `7b0d122`                   | after the hold repair, no negative setup, hold, recovery or removal slack at WC or BC |
 | Unit layouts                            | `make pnr`            | per row of the layout tables | 27 of 28 engine units and 5 of 7 L1 units pass at WC and BC |
-| Line, branch and cover-point coverage   | `make coverage`       | `890b320`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
-| Proofs                                  | `make formal`         | `890b320`                   | 28 of 28, none bounded                                      |
+| Line, branch and cover-point coverage   | `make coverage`       | `7d30b34`                   | engine 100.0 / 99.7 %, L1 98.8 / 98.8 %, every point hit    |
+| Proofs                                  | `make formal`         | `7d30b34`                   | 28 of 28, none bounded                                      |
 | Gate-level runs                         | `make gls`            | `7b0d122`                   | engine 4 of 4 steps, L1 5 of 5 steps                        |
-| Planted faults                          | `make mutants-check`  | `890b320`                   | 58 of 58 recorded kills                                     |
+| Planted faults                          | `make mutants-check`  | `7d30b34`                   | 58 of 58 recorded kills                                     |
 
 The figures below were measured by `make test`, in the top-level test `perf`
 on the fixed performance workload of the specification (seed 1, a 20,000-cycle
 window after 2,000 cycles of warm-up), and read from the control-register
-counters, on commit `e60909b`.
+counters, on commit `7d30b34`.
 
 | Figure                                   | Target       | Single | Dual          |
 |------------------------------------------|--------------|--------|---------------|
@@ -308,10 +308,9 @@ The bank-free minimum collection latency is 3 cycles, so the targets allow 4.5
 cycles. The top-level test `collect_min` measures that minimum through the same
 counters and finds exactly 3.0 for one, two and three sources.
 
-Both variants and the L1 were synthesized at full size by `make synth`
-(OpenROAD flow on ASAP7, hierarchical mapping with the area script) on commit
-`704ca75`, whose RTL is that of this README, and their netlists were timed by
-the `make synth` of commit `90086fc` at 2,200 ps with the port delays of
+Both variants and the L1 were synthesized at full size and timed by `make
+-j3 synth` (OpenROAD flow on ASAP7, hierarchical mapping with the area script)
+on commit `7b0d122`, at 2,200 ps with the port delays of
 `syn/constraints.sdc`. The netlist is timed three times before placement, at
 the slow corner WC and the fast corner BC, for setup and hold: as mapped,
 after the flow's port buffering and its pre-placement `repair_design`, which
@@ -323,42 +322,44 @@ included. The verdict is taken on the netlist after the hold repair.
 
 | Figure                                              | Single             | Dual               | L1                 |
 |-----------------------------------------------------|--------------------|--------------------|--------------------|
-| Cells, macros included                              | 660,068            | 1,783,816          | 522,001            |
-| Area (um2), macros included                         | 178,173            | 290,897            | 87,654             |
+| Cells, macros included                              | 660,046            | 1,785,615          | 522,001            |
+| Area (um2), macros included                         | 178,203            | 291,094            | 87,654             |
 | `fakeram7_256x32` macros, `fakeregfile_64x64` tiles | 265, 0             | 268, 0             | 64, 4              |
 | Latches                                             | 0                  | 0                  | 0                  |
-| Setup WC, mapped (ps)                               | -1,533.1           | -99.0              | +392.3             |
+| Setup WC, mapped (ps)                               | -1,533.1           | -99.1              | +392.3             |
 | Hold BC, mapped (ps)                                | +1.7               | -1.7               | -1.7               |
-| Setup WC, repaired (ps)                             | +261.3             | +247.4             | +303.4             |
+| Setup WC, repaired (ps)                             | +254.6             | +248.0             | +303.4             |
 | Setup BC, repaired (ps)                             | +596.2             | +636.0             | +600.5             |
 | Hold WC, repaired (ps)                              | +71.4              | +71.4              | +71.9              |
 | Hold BC, repaired (ps)                              | +12.3              | +12.0              | +10.8              |
-| Setup WC, BC after the hold repair (ps)             | +261.3, +596.2     | +247.4, +636.0     | +303.4, +600.5     |
+| Setup WC, BC after the hold repair (ps)             | +254.6, +596.2     | +248.0, +636.0     | +303.4, +600.5     |
 | Hold WC, BC after the hold repair (ps)              | +71.4, +12.3       | +71.4, +12.0       | +71.9, +10.8       |
-| Reset recovery WC, BC (ps)                          | +1,937.0, +2,067.0 | +1,941.6, +2,069.3 | +1,933.9, +2,065.2 |
-| Reset removal WC, BC (ps)                           | +176.4, +85.7      | +170.5, +83.6      | +176.0, +86.5      |
-| Reset data paths, setup WC, BC (ps)                 | +407.3, +1,241.3   | +411.0, +1,319.5   | +969.4, +1,262.4   |
+| Reset recovery WC, BC (ps)                          | +1,939.3, +2,067.7 | +1,941.6, +2,069.3 | +1,933.9, +2,065.2 |
+| Reset removal WC, BC (ps)                           | +171.3, +84.3      | +170.5, +83.6      | +176.0, +86.5      |
+| Reset data paths, setup WC, BC (ps)                 | +405.3, +1,241.9   | +411.0, +1,319.5   | +969.4, +1,262.4   |
 | Reset data paths, hold WC, BC (ps)                  | +71.9, +33.1       | +71.9, +33.1       | +71.9, +33.1       |
 | Verdict                                             | pass               | pass               | pass               |
-| Synthesis, timing run time (min)                    | 13, 8              | 32, 43             | 8, 7               |
+| Synthesis, timing run time (min)                    | 37, 10             | 71, 23             | 24, 6              |
 
 As mapped, the failing paths are electrical. In the single variant a bank's
 write-valid register drives 137 macro address pins through one inverter, and
 the flow's buffering repairs it. After the repair, the worst setup path of
-the single variant runs between flops in the warp control's launch logging
-(+261 ps at WC), and that of the L1 is its APB read path from the address to
-`l1_apb_prdata_x` (+303 ps). The worst hold paths of both end on write-data
+the single variant runs from the instruction buffer's head slot to the warp
+control's end-PC registers (+254.6 ps at WC), and that of the L1 is its APB
+read path from the address to `l1_apb_prdata_x` (+303 ps). The worst hold paths of both end on write-data
 pins of a register-file macro or an L1 waiter-record tile that a flop drives
 directly. The synchronized reset reaches the flops through a tree of gain
-buffers, and its worst recovery path, five cells long, takes 270 ps of the
+buffers, and its worst recovery path, five cells long, takes 268 ps of the
 cycle in the single variant and 273 ps in the L1.
 
 In the dual variant the worst path as mapped runs from the stack's event
-register through unbuffered nets back to itself, and as mapped 8,192
-register-file write-data pins miss hold by up to 1.7 ps. After the repair the
-worst setup path runs between flops in a scoreboard (+247 ps at WC), and the
-write-data pins keep +12.0 ps of hold at BC, so the hold repair has nothing
-left to do. The run times were taken beside two to four layout flows.
+register through unbuffered nets back to itself, and as mapped
+register-file write-data pins miss hold by up to 1.7 ps (-12,165.8 ps in
+total). After the repair the worst setup path runs from a collector unit's
+valid flag to its row register in the collector's units module (+248.0 ps at
+WC), and the write-data pins keep +12.0 ps of hold at BC, so the hold repair
+has nothing left to do. The three tops ran side by side, beside `make -j2 gls`
+and `.ci/run`.
 
 `make pnr` gave the unit layouts below (4 warps, 2 lanes, 2,200 ps). Each
 layout is timed for setup and hold at the slow corner WC and the fast corner
@@ -473,18 +474,18 @@ specification on its fixed workloads (seed 1), and fail below them.
 | Load hit latency, request to writeback (cycles)     | exactly 8         | 8        | `perf_latency`     |
 | Streaming load misses, 100-cycle memory (lines per cycle) | at least 0.25 | 0.279  | `perf_miss_stream` |
 
-These figures were measured on commit `e60909b`. The streaming-miss figure was
+These figures were measured on commit `7d30b34`. The streaming-miss figure was
 0.201 before the fill wait limit was cut from 4 to 2 cycles. With every cycle
 taken by a rejected all-bank load resent at once, each fill waited the full
 limit and was then written alone.
 
-`.ci/run` was run on a clean clone of commit `890b320` with an empty home
-directory, held to 5 of the machine's 8 cores and beside two to three layout
-flows. It took 39 minutes (lint, elaboration and tests 16, coverage under 1,
-planted faults beside the proofs 23) and closed with 624 passed and 0 failed.
-Later commits change documents only.
+`.ci/run` was run on a clean clone of commit `7d30b34` with an empty home
+directory, held to 5 of the machine's 8 cores and beside the dual variant's
+full-size synthesis. It took 39 minutes (lint, elaboration and tests 16,
+coverage under 1, planted faults beside the proofs 22) and closed with 624
+passed and 0 failed. Later commits change documents only.
 
-| Check                                             | Result on `890b320`                           |
+| Check                                             | Result on `7d30b34`                           |
 |---------------------------------------------------|-----------------------------------------------|
 | `make lint`, `make elab`, both variants and L1    | 6 of 6 passed                                 |
 | `make test`, engine and L1 unit and top-level runs | 526 passed, 0 failed                         |
@@ -623,18 +624,20 @@ memory-interface testbenches at the layout sizes.
   depth 2, gives no slot above 1,021, and the tests follow that rule.
 - No netlist has been placed at full size, so wire delays are not in any
   `make synth` figure, and neither variant meets 2,200 ps as mapped (-1,533.1
-  ps in the single variant and -99.0 ps in the dual at WC). Both meet it only
+  ps in the single variant and -99.1 ps in the dual at WC). Both meet it only
   after the flow's port buffering and `repair_design`. The synchronized reset is timed
   there through the buffer tree that `repair_design` builds before
   placement, and no top is laid out, so its recovery and removal have not
   been timed on a placed tree with wires.
-- `.ci/run` has been timed beside layout flows only. Its last run took 39
-  minutes on 5 of the machine's 8 cores, and the run before it 64 minutes,
-  above the 45 minutes it is kept to.
+- `.ci/run` has been timed beside other long runs only. Its last two runs
+  took 39 minutes on 5 of the machine's 8 cores, and an earlier one 64
+  minutes, above the 45 minutes it is kept to.
 - The gate-level `smoke` run uses the flop models of `dv/gls/cells` in place of
   the library's own, for the reason given above. Only the Icarus reset check
   runs on the library's flop models, because the top-level testbench does not
   compile in Icarus 13.
+- The dual variant has no gate-level run in `make gls`, which synthesizes
+  the single variant only (`GLS_VARIANTS`).
 - The single variant's rate (0.862) is within 0.012 of its target, and the dual
   variant's mean collection latency (4.212 cycles) within 0.29 cycles of its
   limit.
