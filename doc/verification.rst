@@ -255,9 +255,10 @@ them measured 0.860 to 0.864 instructions per cycle in the single variant and
 1.686 to 1.695 in the dual variant.
 
 The last soak ran 2,240 runs on the RTL of commit ``d44e1a7``, that of this
-document, one at a time in mode m0 without coverage. In the single variant
-every test of the list but ``perf`` ran on seeds 7000 to 7039 (1,760 runs).
-In the dual variant ``straight`` (also with ``+LDST_MODE=2``),
+document, one at a time with the plusargs of the list and without coverage.
+In the single variant every test of the list but ``perf`` ran on seeds 7000
+to 7039 (1,760 runs). In the dual variant ``straight`` (also with
+``+LDST_MODE=2``),
 ``structured``, ``smoke``, ``csr``, the five reset tests, ``unit_reuse`` and
 ``dual_contested_unit`` ran on seeds 8000 to 8039 (480 runs). Every run
 passed.

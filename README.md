@@ -343,14 +343,15 @@ included. The verdict is taken on the netlist after the hold repair.
 
 As mapped, the failing paths are electrical. In the single variant a bank's
 write-valid register drives 137 macro address pins through one inverter, and
-the flow's buffering repairs it. After the repair, the worst setup path of
-the single variant runs from the instruction buffer's head slot to the warp
+the flow's buffering repairs it. After the repair, the worst setup path of the
+single variant runs from the instruction buffer's head slot to the warp
 control's end-PC registers (+254.6 ps at WC), and that of the L1 is its APB
-read path from the address to `l1_apb_prdata_x` (+303 ps). The worst hold paths of both end on write-data
-pins of a register-file macro or an L1 waiter-record tile that a flop drives
-directly. The synchronized reset reaches the flops through a tree of gain
-buffers, and its worst recovery path, five cells long, takes 268 ps of the
-cycle in the single variant and 273 ps in the L1.
+read path from the address to `l1_apb_prdata_x` (+303 ps). The worst hold
+paths of both end on write-data pins of a register-file macro or an L1
+waiter-record tile that a flop drives directly. The synchronized reset reaches
+the flops through a tree of gain buffers, and its worst recovery path, five
+cells long, takes 268 ps of the cycle in the single variant and 273 ps in the
+L1.
 
 In the dual variant the worst path as mapped runs from the stack's event
 register through unbuffered nets back to itself, and as mapped
